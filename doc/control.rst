@@ -23,7 +23,7 @@ values.
      - by an APB write to CTRL, FRAME_SIZE, WIN_X, WIN_Y or FILL
    * - committed
      - every settings field
-     - from pending, by any write to COMMIT
+     - from pending, by a write to COMMIT with bit 0 or bit 1 set
    * - scan staging
      - scan enable, W, H, fill color
      - from pending by COMMIT_NOW, or from committed by a linked input VSYNC
@@ -37,6 +37,16 @@ values.
 The active copies drive ``input_settings_o`` and ``scan_settings_o`` directly,
 so a copy made at a VSYNC rising edge is seen by the units from the next clock.
 FRAME_SIZE is clamped as it is written, so every copy holds legal sizes.
+
+The committed copy (90 bits) and the input active copy (65 bits) are each
+loaded in two slices, and each slice has its own enable flop. A COMMIT write is
+decoded in its setup phase into the enable flops of the committed copy, which
+load it at the edge that ends the access phase, as a decode in the access phase
+would. The enable flops of the input active copy register one clock ahead that
+the input side is armed and VSYNC is low, so only an AND with ``vid_vsync_i``
+follows them. The copies are written by separate ``always_ff`` blocks with
+the ``keep`` attribute, and assertions check that they agree with the single
+decode.
 
 Commit and arming
 -----------------
@@ -70,10 +80,7 @@ again for the next VSYNC.
      - cleared unless set in the same clock
      - unchanged
 
-A write to COMMIT with neither bit set copies pending to committed and arms
-nothing. If the input side is still armed from an earlier commit, its next
-VSYNC takes the new committed set, and so does the scan staging copy when the
-link is set.
+A write to COMMIT with neither bit set has no effect.
 
 When COMMIT_NOW and a linked input VSYNC fall in the same clock, the staging
 copy takes the pending set of the COMMIT_NOW, because it is the newer one. The
@@ -117,8 +124,8 @@ increment returns the value before it. Registering the read data itself in the
 setup phase would instead return the value of the setup clock, which differs
 when a VSYNC or an event updates STATUS or a counter at the end of that clock.
 Both outputs are zero outside an access phase, and PRDATA is zero on an error.
-Writes are decoded in the access phase and take effect at the clock edge that
-ends it.
+Writes are decoded in the access phase, COMMIT also in the setup phase as
+described above, and take effect at the clock edge that ends the access phase.
 
 PREADY comes from a flop that is cleared by reset and set by the first clock
 edge with ``rst_ni`` high. A setup phase in the first clock after reset is

@@ -165,12 +165,25 @@ is held, and a later beat of the same word uses the held copy. Each beat then
 carries its whole word through the decoder. Beats may therefore come in
 consecutive clocks, and DE may have gaps anywhere.
 
+The beat registers and the registers of the half-row chain have no load
+enable. They shift in every clock, and a stage is read only in the clock in
+which the delayed DE marks it valid. The held word keeps its enable, which is
+the row cache read of clock 1 registered as four copies, each loading 32 bits
+of the word.
+
 The half row of the beat's line (pixels 0 to 7 on even lines, 8 to 15 on odd
 lines) is decoded in full. In palette mode the eight pixels are looked up in
 the first decode clock. In predictive mode the chain takes two steps per
 clock. On the top row the first step is the base itself, and on the bottom row
 it is the base plus the level of pixel 8. Each step is a lookup of ``D`` or
-``3 D``, an add or subtract and a clamp to 0 to 255.
+``3 D``, an add or subtract and a clamp to 0 to 255. The line select of the
+half-row fields arrives as two copies, each steering four columns.
+
+The output registers hold their value while DE is low. Their load flag and the
+half-row offset of the beat (without its lane bits) are registered in clock 6
+as one copy per lane. Synthesis keeps every copy, because each is written by
+its own ``always_ff`` block with the ``keep`` attribute, and assertions check
+that the copies agree.
 
 .. list-table:: Clocks from the scan beat to the output
    :header-rows: 1
@@ -191,7 +204,7 @@ it is the base plus the level of pixel 8. Each step is a lookup of ``D`` or
    * - 5
      - chain steps 5 and 6
    * - 6
-     - chain steps 7 and 8
+     - chain steps 7 and 8, lane load flags and lane groups
    * - 7
      - lane select and fill color, into the output registers
    * - 8

@@ -52,15 +52,16 @@ Pipeline
    * - clock
      - work
    * - ``t``
-     - both results valid, registered
+     - both results valid, error compare, results and decision registered
    * - ``t + 1``
-     - error compare and word packing, registered
+     - word packing and mode select, registered
    * - ``t + 2``
      - ``write_valid_o`` high
 
-The valid bits are reset by ``rst_ni``. The data registers load only with a
-valid result. The unit accepts a result in every clock, so it places no limit
-on the block rate.
+The valid bits are reset by ``rst_ni``. The data registers have no load enable
+and take new values in every clock, so ``write_o`` is meaningful only while
+``write_valid_o`` is high. The unit accepts a result in every clock, so it
+places no limit on the block rate.
 
 Mode decision
 -------------
@@ -68,7 +69,12 @@ Mode decision
 The palette mode is written when the palette error is less than or equal to
 the predictive error, and the predictive mode otherwise. A tie therefore goes
 to the palette mode. Both errors are unsigned 22-bit values and are compared
-exactly.
+exactly, in the clock in which the results arrive. The outcome is registered as
+four copies, one for each 32-bit slice of the word, and each copy selects its
+slice from the two packed words. The copies are written by separate
+``always_ff`` blocks with the ``keep`` attribute so that synthesis does not
+merge them, and an assertion checks that they agree with the registered
+errors.
 
 Word packing
 ------------

@@ -85,9 +85,10 @@ table gives the work done in one clock, which is registered at its end.
      - ``result_valid_o`` high
 
 The three channels are processed side by side in every stage. The valid bit of
-each stage is reset by ``rst_ni``. Data registers have no reset and load only
-when the valid bit of the stage before is high, so a reset drops every block
-in flight and no result appears for it.
+each stage is reset by ``rst_ni``. Data registers have neither a reset nor a
+load enable and take new values in every clock, so ``result_o`` is meaningful
+only while ``result_valid_o`` is high. A reset clears the valid bits, which
+drops every block in flight, and no result appears for it.
 
 Step code
 ---------

@@ -19,6 +19,15 @@ module gfbc_control
     output logic            irq_o
 );
 
+  // reset stage
+  logic rst_n;
+
+  gfbc_reset_stage u_reset_stage (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .rst_no(rst_n)
+  );
+
   localparam int unsigned FrameCountWidth = 32;
   localparam int unsigned EventCountWidth = 16;
   localparam int unsigned WordAddrWidth = ApbAddrWidth - 2;
@@ -35,6 +44,9 @@ module gfbc_control
   localparam int unsigned CtrlScanEnable = 1;
   localparam int unsigned CommitLinked = 0;
   localparam int unsigned CommitNow = 1;
+
+  // copies of the load enables of the wide settings copies
+  localparam int unsigned LoadCopies = 2;
 
   localparam logic [SizeWidth-1:0] MaxWidth = SizeWidth'(Cfg.max_width);
   localparam logic [SizeWidth-1:0] MaxHeight = SizeWidth'(Cfg.max_height);
@@ -69,6 +81,11 @@ module gfbc_control
       window_y1: WindowHighReset,
       fill: '0
   };
+
+  localparam int unsigned SettingsWidth = $bits(settings_t);
+  localparam int unsigned InputSettingsWidth = $bits(input_settings_t);
+  localparam int unsigned CommitSlice = ceil_div(SettingsWidth, LoadCopies);
+  localparam int unsigned InputSlice = ceil_div(InputSettingsWidth, LoadCopies);
 
   // each view reads only the fields of its own side
   /* verilator lint_off UNUSEDSIGNAL */
@@ -122,6 +139,9 @@ module gfbc_control
 
   status_events_t status_q;
   status_events_t status_set;
+  status_events_t status_d;
+  status_events_t irq_enable_d;
+  logic irq_q;
   status_events_t status_clear;
   status_events_t irq_enable_q;
 
@@ -157,7 +177,11 @@ module gfbc_control
 
   logic commit_linked;
   logic commit_now;
+  logic commit_setup;
+  logic [LoadCopies-1:0] commit_load_q;
   logic input_load;
+  logic [LoadCopies-1:0] input_waiting_q;
+  input_settings_t input_committed;
   logic link_load;
   logic scan_load;
 
@@ -194,8 +218,8 @@ module gfbc_control
   // The address and outcome are registered in the setup phase and the data is selected from
   // the registers in the access phase, so a read returns its access-phase value and no path
   // runs from apb_req_i to apb_rsp_o. An access phase held by pready after reset loads too.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       read_q <= 1'b0;
       error_q <= 1'b0;
       read_word_q <= '0;
@@ -306,19 +330,20 @@ module gfbc_control
   end
 
   // pready
-  // The flop comes out of reset at the first edge with rst_ni high, so an access phase that
-  // follows a setup phase in the first clock after reset sees pready high.
+  // The flop is cleared by rst_ni itself, so pready falls in the clock rst_ni falls, and it
+  // follows the reset stage on release, so an access phase that follows a setup phase in the
+  // first clock after reset sees pready high.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ready_q <= 1'b0;
     end else begin
-      ready_q <= 1'b1;
+      ready_q <= rst_n;
     end
   end
 
   // vsync edge detectors
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       vid_vsync_q  <= 1'b0;
       scan_vsync_q <= 1'b0;
     end else begin
@@ -331,8 +356,8 @@ module gfbc_control
   assign scan_vsync_edge  = scan_vsync_i && !scan_vsync_q;
 
   // pending copy
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       pending_q <= SettingsReset;
     end else begin
       if (ctrl_write) begin
@@ -366,17 +391,38 @@ module gfbc_control
   assign link_load = input_load && linked_q;
   assign scan_load = scan_vsync_edge && scan_armed_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      committed_q <= SettingsReset;
-    end else if (commit_linked || commit_now) begin
-      committed_q <= pending_q;
+  // committed copy
+  // A commit is decoded in the setup phase, so the copy loads at the end of the access phase
+  // from flops and no APB input reaches its enables. PADDR, PWRITE and PWDATA are stable from
+  // setup to access.
+  assign commit_setup = response_load && apb_req_i.pwrite && {word_addr, 2'b00} == RegCommit &&
+      (wdata[CommitLinked] || wdata[CommitNow]);
+
+  for (genvar copy = 0; copy < LoadCopies; copy++) begin : gen_commit
+    localparam int unsigned Low = copy * CommitSlice;
+    localparam int unsigned Width = copy == LoadCopies - 1 ? SettingsWidth - Low : CommitSlice;
+
+    (* keep *)
+    always_ff @(posedge clk_i or negedge rst_n) begin
+      if (!rst_n) begin
+        commit_load_q[copy] <= 1'b0;
+      end else begin
+        commit_load_q[copy] <= commit_setup;
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_n) begin
+      if (!rst_n) begin
+        committed_q[Low+:Width] <= SettingsReset[Low+:Width];
+      end else if (commit_load_q[copy]) begin
+        committed_q[Low+:Width] <= pending_q[Low+:Width];
+      end
     end
   end
 
   // COMMIT_NOW wins over a link load in the same clock because its set is the newer one.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       staging_q <= scan_view(SettingsReset);
     end else if (commit_now) begin
       staging_q <= scan_view(pending_q);
@@ -385,16 +431,37 @@ module gfbc_control
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      input_active_q <= input_view(SettingsReset);
-    end else if (input_load) begin
-      input_active_q <= input_view(committed_q);
+  // input active copy
+  // The armed flag and the low VSYNC level are registered a clock ahead, one copy per slice,
+  // which leaves one gate between the VSYNC input and the enables of each slice.
+  localparam input_settings_t InputReset = input_view(SettingsReset);
+
+  assign input_committed = input_view(committed_q);
+
+  for (genvar copy = 0; copy < LoadCopies; copy++) begin : gen_input
+    localparam int unsigned Low = copy * InputSlice;
+    localparam int unsigned Width = copy == LoadCopies - 1 ? InputSettingsWidth - Low : InputSlice;
+
+    (* keep *)
+    always_ff @(posedge clk_i or negedge rst_n) begin
+      if (!rst_n) begin
+        input_waiting_q[copy] <= 1'b0;
+      end else begin
+        input_waiting_q[copy] <= !vid_vsync_i && (commit_linked || commit_now || input_armed_q);
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_n) begin
+      if (!rst_n) begin
+        input_active_q[Low+:Width] <= InputReset[Low+:Width];
+      end else if (vid_vsync_i && input_waiting_q[copy]) begin
+        input_active_q[Low+:Width] <= input_committed[Low+:Width];
+      end
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       scan_active_q <= scan_view(SettingsReset);
     end else if (scan_load) begin
       scan_active_q <= staging_q;
@@ -402,8 +469,8 @@ module gfbc_control
   end
 
   // armed flags and link
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       input_armed_q <= 1'b0;
       scan_armed_q  <= 1'b0;
       linked_q      <= 1'b0;
@@ -439,28 +506,42 @@ module gfbc_control
   assign status_set[StatusScanFrame] = scan_vsync_edge;
   assign status_clear = status_write ? wdata[StatusEvents-1:0] : '0;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  assign status_d = (status_q & ~status_clear) | status_set;
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       status_q <= '0;
     end else begin
-      status_q <= (status_q & ~status_clear) | status_set;
+      status_q <= status_d;
     end
   end
 
   // interrupt
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       irq_enable_q <= '0;
     end else if (irq_enable_write) begin
       irq_enable_q <= wdata[StatusEvents-1:0];
     end
   end
 
-  assign irq_o = |(status_q & irq_enable_q);
+  // The output flop is cleared by rst_ni itself and loads from the next status and enable
+  // values, so irq_o is low in the clock rst_ni falls and follows status without a clock of lag.
+  assign irq_enable_d = irq_enable_write ? wdata[StatusEvents-1:0] : irq_enable_q;
 
-  // counters
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      irq_q <= 1'b0;
+    end else begin
+      irq_q <= rst_n && |(status_d & irq_enable_d);
+    end
+  end
+
+  assign irq_o = irq_q;
+
+  // counters
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       input_frames_q <= '0;
       scan_frames_q  <= '0;
     end else begin
@@ -473,8 +554,8 @@ module gfbc_control
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       underruns_q <= '0;
       overruns_q  <= '0;
     end else begin
@@ -492,19 +573,19 @@ module gfbc_control
   logic apb_setup;
   assign apb_setup = apb_req_i.psel && !apb_req_i.penable;
 
-  // disable iff samples rst_ni, which verilator takes for a synchronous use of the reset
+  // disable iff samples rst_n, which verilator takes for a synchronous use of the reset
   /* verilator lint_off SYNCASYNCNET */
   // verilog_format: off
   ApbEnableWithSelect :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_n)
     apb_req_i.penable |-> apb_req_i.psel);
 
   ApbSetupThenAccess :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_n)
     apb_setup |=> apb_req_i.psel && apb_req_i.penable);
 
   ApbAccessStable :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_n)
     apb_setup |=> $stable(apb_req_i.paddr) && $stable(apb_req_i.pwrite)
       && $stable(apb_req_i.pwdata));
 
@@ -514,54 +595,70 @@ module gfbc_control
 
   ReadyLowInReset :
   assert property (@(posedge clk_i)
-    !rst_ni |-> !apb_rsp_o.pready);
+    !rst_ni || !rst_n |-> !apb_rsp_o.pready);
+
+  IrqFollowsStatus :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+    irq_o == |(status_q & irq_enable_q));
+
+  IrqLowInReset :
+  assert property (@(posedge clk_i)
+    !rst_ni || !rst_n |-> !irq_o);
 
   InputArmedFallsAtVsync :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_n)
     $fell(input_armed_q) |-> $past(input_vsync_edge));
 
   ScanArmedFallsAtVsync :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_n)
     $fell(scan_armed_q) |-> $past(scan_vsync_edge));
 
   LinkedOnlyWhileArmed :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_n)
     linked_q |-> input_armed_q);
 
   InputSettingsOnlyAtVsync :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_n)
     !$stable(input_active_q) |-> $past(input_load));
 
   ScanSettingsOnlyAtVsync :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_n)
     !$stable(scan_active_q) |-> $past(scan_load));
 
   StatusSetWins :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_n)
     status_set != '0 |=> (status_q & $past(status_set)) == $past(status_set));
 
   UnderrunsSaturate :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_n)
     underruns_q == '1 |=> underruns_q == '1);
 
   OverrunsSaturate :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_n)
     overruns_q == '1 |=> overruns_q == '1);
 
   SettingsKnown :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_n)
     !$isunknown(input_settings_o) && !$isunknown(scan_settings_o));
 
   ApbAccessAfterSetup :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_n)
     access |-> $past(response_load));
 
   ResponseOnlyInAccess :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_n)
     (read_q || error_q) |-> access);
 
+  CommitCopiesAgree :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+    commit_load_q == {LoadCopies{commit_linked || commit_now}});
+
+  InputCopiesAgree :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+    (input_waiting_q & {LoadCopies{vid_vsync_i}}) == {LoadCopies{input_load}});
+
   ResponseMatchesDecode :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_n)
     access |-> (error_q == access_error) && (read_q == (!apb_req_i.pwrite && !access_error))
       && (read_word_q == word_addr));
   // verilog_format: on

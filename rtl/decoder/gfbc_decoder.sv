@@ -28,10 +28,25 @@ module gfbc_decoder
     output logic                            underrun_o
 );
 
+  // reset stage
+  logic rst_n;
+
+  gfbc_reset_stage u_reset_stage (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .rst_no(rst_n)
+  );
+
   localparam int unsigned Lanes = Cfg.pixels_per_clk;
   localparam int unsigned LaneShift = $clog2(Lanes);
   localparam int unsigned OffsetWidth = $clog2(BlockCols);
   localparam int unsigned ColumnWidth = SizeWidth + LaneShift;
+  localparam int unsigned GroupWidth = OffsetWidth - LaneShift;
+
+  // copies of the wide loads and selects, kept apart in synthesis
+  localparam int unsigned WordSlices = 4;
+  localparam int unsigned WordSliceWidth = WordWidth / WordSlices;
+  localparam int unsigned BottomCopies = 2;
 
   // pipeline stages, counted in clocks after the scan beat
   localparam int unsigned StageLookup = 1;
@@ -42,6 +57,7 @@ module gfbc_decoder
   typedef logic [SizeWidth-1:0] count_t;
   typedef logic [ColumnWidth-1:0] column_t;
   typedef logic [OffsetWidth-1:0] offset_t;
+  typedef logic [GroupWidth-1:0] group_t;
 
   typedef struct packed {
     logic de;
@@ -56,57 +72,73 @@ module gfbc_decoder
     pixel_t fill;
   } beat_t;
 
-  timing_t                 timing_q      [          ScanLatency];
-  beat_t                   beat_q        [StageWord:StageSelect];
-  word_t                   word_q;
-  logic                    read_q;
+  timing_t                    timing_q      [        ScanLatency-1];
+  timing_t                    out_timing_q;
+  beat_t                      beat_q        [StageWord:StageSelect];
+  word_t                      word_q;
+  logic    [  WordSlices-1:0] word_load_q;
+  logic    [BottomCopies-1:0] bottom_q;
+  logic    [       Lanes-1:0] lane_load_q;
+  group_t  [       Lanes-1:0] lane_group_q;
 
-  logic                    frame_live_q;
-  logic                    line_active_q;
-  count_t                  line_q;
-  count_t                  beat_count_q;
+  logic                       frame_live_q;
+  logic                       line_active_q;
+  count_t                     line_q;
+  count_t                     beat_count_q;
 
-  timing_t                 current;
-  logic                    frame_start;
-  logic                    line_start;
-  logic                    line_end;
-  logic                    beat;
-  logic                    in_frame;
-  logic                    handover;
-  logic                    release_row;
-  logic                    release_fetch;
-  logic    [  SizeWidth:0] row_count;
-  count_t                  row;
-  column_t                 column;
-  count_t                  block_column;
-  logic                    column_valid;
-  logic                    read;
-  logic    [    Lanes-1:0] outside;
-  beat_t                   lookup_beat;
-  beat_t                   decode_beat;
-  word_t                   word;
-  logic                    reserved;
+  timing_t                    current;
+  logic                       frame_start;
+  logic                       line_start;
+  logic                       line_end;
+  logic                       beat;
+  logic                       in_frame;
+  logic                       handover;
+  logic                       release_row;
+  logic                       release_fetch;
+  logic    [     SizeWidth:0] row_count;
+  count_t                     row;
+  column_t                    column;
+  count_t                     block_column;
+  logic                       column_valid;
+  logic                       read;
+  logic    [       Lanes-1:0] outside;
+  beat_t                      lookup_beat;
+  beat_t                      decode_beat;
+  word_t                      word;
+  logic                       reserved;
 
-  logic                    decode_valid;
-  pixel_t  [BlockCols-1:0] half_row;
+  logic                       decode_valid;
+  pixel_t  [   BlockCols-1:0] half_row;
 
   // timing delay line
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      for (int stage = 0; stage < ScanLatency; stage++) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int stage = 0; stage < ScanLatency - 1; stage++) begin
         timing_q[stage] <= '0;
       end
     end else begin
       timing_q[0] <= '{de: scan_de_i, hsync: scan_hsync_i, vsync: scan_vsync_i};
-      for (int stage = 1; stage < ScanLatency; stage++) begin
+      for (int stage = 1; stage < ScanLatency - 1; stage++) begin
         timing_q[stage] <= timing_q[stage-1];
       end
     end
   end
 
-  assign out_de_o = timing_q[ScanLatency-1].de;
-  assign out_hsync_o = timing_q[ScanLatency-1].hsync;
-  assign out_vsync_o = timing_q[ScanLatency-1].vsync;
+  // The output stage is cleared by rst_ni itself, so the scan outputs fall in the clock rst_ni
+  // falls, and it loads through the reset stage so that it leaves reset idle.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_timing_q <= '0;
+    end else if (!rst_n) begin
+      out_timing_q <= '0;
+    end else begin
+      out_timing_q <= timing_q[ScanLatency-2];
+    end
+  end
+
+  assign out_de_o = out_timing_q.de;
+  assign out_hsync_o = out_timing_q.hsync;
+  assign out_vsync_o = out_timing_q.vsync;
 
   // frame and line tracking
   assign current = timing_q[StageLookup-1];
@@ -115,8 +147,8 @@ module gfbc_decoder
   assign line_end = line_start && line_active_q && !frame_start;
   assign beat = current.de;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       frame_live_q  <= 1'b0;
       line_active_q <= 1'b0;
       line_q        <= '0;
@@ -168,7 +200,7 @@ module gfbc_decoder
       .Cfg(Cfg)
   ) u_cache (
       .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
+      .rst_ni         (rst_n),
       .frame_start_i  (frame_start),
       .enable_i       (settings_i.enable),
       .width_i        (settings_i.width),
@@ -190,61 +222,86 @@ module gfbc_decoder
       .data_i         (data_i)
   );
 
-  // beat pipeline
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      read_q <= 1'b0;
-    end else begin
-      read_q <= read;
-    end
-  end
-
   // a reserved mode turns the whole beat to fill once the word is known
   always_comb begin
     decode_beat = beat_q[StageDecode];
     decode_beat.fill_lane = beat_q[StageDecode].fill_lane | {Lanes{reserved}};
   end
 
+  // beat pipeline
+  // The stages shift in every clock without a load enable. A stage is read only in the clock in
+  // which the delayed DE marks it valid.
   always_ff @(posedge clk_i) begin
-    if (timing_q[StageLookup-1].de) begin
-      beat_q[StageWord] <= lookup_beat;
-    end
+    beat_q[StageWord] <= lookup_beat;
     for (int stage = StageWord + 1; stage <= StageSelect; stage++) begin
-      if (timing_q[stage-2].de) begin
-        beat_q[stage] <= stage == StageDecode + 1 ? decode_beat : beat_q[stage-1];
-      end
+      beat_q[stage] <= stage == StageDecode + 1 ? decode_beat : beat_q[stage-1];
     end
   end
 
   // the second beat of a word reuses the word held from the first
-  always_ff @(posedge clk_i) begin
-    if (timing_q[StageWord-1].de) begin
-      word_q <= read_q ? word : word_q;
+  for (genvar slice = 0; slice < WordSlices; slice++) begin : gen_word
+    (* keep *)
+    always_ff @(posedge clk_i or negedge rst_n) begin
+      if (!rst_n) begin
+        word_load_q[slice] <= 1'b0;
+      end else begin
+        word_load_q[slice] <= read;
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (word_load_q[slice]) begin
+        word_q[slice*WordSliceWidth+:WordSliceWidth] <= word[slice*WordSliceWidth+:WordSliceWidth];
+      end
     end
   end
 
   assign reserved = word_q[WordWidth-1];
 
-  gfbc_decoder_halfrow u_halfrow (
+  // half-row decode
+  for (genvar copy = 0; copy < BottomCopies; copy++) begin : gen_bottom
+    (* keep *)
+    always_ff @(posedge clk_i) begin
+      bottom_q[copy] <= beat_q[StageDecode-1].bottom;
+    end
+  end
+
+  gfbc_decoder_halfrow #(
+      .BottomCopies(BottomCopies)
+  ) u_halfrow (
       .clk_i   (clk_i),
-      .rst_ni  (rst_ni),
+      .rst_ni  (rst_n),
       .valid_i (timing_q[StageDecode-1].de),
       .word_i  (word_q),
-      .bottom_i(beat_q[StageDecode].bottom),
+      .bottom_i(bottom_q),
       .valid_o (decode_valid),
       .pixel_o (half_row)
   );
 
   // lane select and fill
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      out_pixel_o <= '0;
-    end else if (timing_q[StageSelect-1].de) begin
-      for (int lane = 0; lane < Lanes; lane++) begin
+  for (genvar lane = 0; lane < Lanes; lane++) begin : gen_lane
+    (* keep *)
+    always_ff @(posedge clk_i or negedge rst_n) begin
+      if (!rst_n) begin
+        lane_load_q[lane] <= 1'b0;
+      end else begin
+        lane_load_q[lane] <= timing_q[StageSelect-2].de;
+      end
+    end
+
+    (* keep *)
+    always_ff @(posedge clk_i) begin
+      lane_group_q[lane] <= beat_q[StageSelect-1].offset[OffsetWidth-1:LaneShift];
+    end
+
+    always_ff @(posedge clk_i or negedge rst_n) begin
+      if (!rst_n) begin
+        out_pixel_o[lane] <= '0;
+      end else if (lane_load_q[lane]) begin
         if (beat_q[StageSelect].fill_lane[lane]) begin
           out_pixel_o[lane] <= beat_q[StageSelect].fill;
         end else begin
-          out_pixel_o[lane] <= half_row[beat_q[StageSelect].offset+offset_t'(lane)];
+          out_pixel_o[lane] <= half_row[{lane_group_q[lane], LaneShift'(lane)}];
         end
       end
     end
@@ -260,20 +317,36 @@ module gfbc_decoder
 
   // assertions
 `ifndef SYNTHESIS
-  // disable iff samples rst_ni, which verilator takes for a synchronous use of the reset
+  // disable iff samples rst_n, which verilator takes for a synchronous use of the reset
   /* verilator lint_off SYNCASYNCNET */
   beat_outside_sync :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_n)
       scan_de_i |-> !scan_hsync_i && !scan_vsync_i);
   decode_aligned :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_n)
       decode_valid == timing_q[StageSelect-1].de);
   handover_on_even_line :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) handover |-> !line_q[0]);
+  assert property (@(posedge clk_i) disable iff (!rst_n) handover |-> !line_q[0]);
   release_after_beats :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) release_row |-> line_active_q);
+  assert property (@(posedge clk_i) disable iff (!rst_n) release_row |-> line_active_q);
   read_in_frame :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) read |-> frame_live_q && beat);
+  assert property (@(posedge clk_i) disable iff (!rst_n) read |-> frame_live_q && beat);
+  word_copies_agree :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+      word_load_q == {WordSlices{word_load_q[0]}});
+  word_load_on_beat :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+      word_load_q[0] |-> timing_q[StageWord-1].de);
+  bottom_copies_agree :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+      timing_q[StageDecode-1].de |-> bottom_q == {BottomCopies{beat_q[StageDecode].bottom}});
+  lane_copies_agree :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+      lane_load_q == {Lanes{timing_q[StageSelect-1].de}});
+  lane_groups_agree :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+      timing_q[StageSelect-1].de |->
+      lane_group_q == {Lanes{beat_q[StageSelect].offset[OffsetWidth-1:LaneShift]}});
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

@@ -1,15 +1,18 @@
 module gfbc_decoder_halfrow
   import gfbc_pkg::*;
-(
-    input  logic                   clk_i,
-    input  logic                   rst_ni,
-    input  logic                   valid_i,
-    input  word_t                  word_i,
-    input  logic                   bottom_i,
-    output logic                   valid_o,
-    output pixel_t [BlockCols-1:0] pixel_o
+#(
+    parameter int unsigned BottomCopies = 2
+) (
+    input  logic                      clk_i,
+    input  logic                      rst_ni,
+    input  logic                      valid_i,
+    input  word_t                     word_i,
+    input  logic   [BottomCopies-1:0] bottom_i,
+    output logic                      valid_o,
+    output pixel_t [   BlockCols-1:0] pixel_o
 );
 
+  localparam int unsigned ColumnsPerCopy = BlockCols / BottomCopies;
   localparam int unsigned StepsPerStage = 2;
   localparam int unsigned Stages = BlockCols / StepsPerStage;
   localparam int unsigned SumWidth = ChannelWidth + 2;
@@ -66,18 +69,27 @@ module gfbc_decoder_halfrow
   assign palette_word = palette_word_t'(word_i);
   assign predict_word = predict_word_t'(word_i);
 
-  // half-row fields
+  if (BottomCopies == 0 || BlockCols % BottomCopies != 0) begin : gen_bad_copies
+    $error("gfbc_decoder_halfrow: BottomCopies must divide the block width");
+  end
+
+  // half-row fields, each copy of the line select steering its own group of columns
   always_comb begin
-    for (int column = 0; column < BlockCols; column++) begin
-      if (bottom_i) begin
-        palette_index[column] = palette_word.index[BlockCols+column];
-        chain_start.residual[column] = predict_word.residual[BlockCols+column];
-      end else if (column == 0) begin
-        palette_index[column] = '0;
-        chain_start.residual[column] = '0;
-      end else begin
-        palette_index[column] = palette_word.index[column];
-        chain_start.residual[column] = predict_word.residual[column];
+    int column;
+
+    for (int copy = 0; copy < BottomCopies; copy++) begin
+      for (int member = 0; member < ColumnsPerCopy; member++) begin
+        column = copy * ColumnsPerCopy + member;
+        if (bottom_i[copy]) begin
+          palette_index[column] = palette_word.index[BlockCols+column];
+          chain_start.residual[column] = predict_word.residual[BlockCols+column];
+        end else if (column == 0) begin
+          palette_index[column] = '0;
+          chain_start.residual[column] = '0;
+        end else begin
+          palette_index[column] = palette_word.index[column];
+          chain_start.residual[column] = predict_word.residual[column];
+        end
       end
     end
   end
@@ -95,7 +107,7 @@ module gfbc_decoder_halfrow
   always_comb begin
     chain_next[0] = chain_start;
     if (chain_start.predictive) begin
-      if (bottom_i) begin
+      if (bottom_i[0]) begin
         chain_next[0].pixel[0] =
             decode_pixel(predict_word.base, chain_start.step, chain_start.residual[0]);
       end else begin
@@ -131,15 +143,9 @@ module gfbc_decoder_halfrow
     end
   end
 
+  // the chain registers load in every clock and only the valid bits mark a half row
   always_ff @(posedge clk_i) begin
-    if (valid_i) begin
-      chain_q[0] <= chain_next[0];
-    end
-    for (int stage = 1; stage < Stages; stage++) begin
-      if (valid_q[stage-1]) begin
-        chain_q[stage] <= chain_next[stage];
-      end
-    end
+    chain_q <= chain_next;
   end
 
   assign valid_o = valid_q[Stages-1];
@@ -208,7 +214,7 @@ module gfbc_decoder_halfrow
   // a reserved mode decodes as a palette and is replaced by the fill color downstream
   output_matches_reference :
   assert property (@(posedge clk_i) disable iff (!rst_ni) valid_o |-> pixel_o == reference_half_row(
-      $past(word_i, Stages), $past(bottom_i, Stages)
+      $past(word_i, Stages), $past(bottom_i[0], Stages)
   ));
   /* verilator lint_on SYNCASYNCNET */
 `endif

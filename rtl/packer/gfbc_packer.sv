@@ -16,36 +16,57 @@ module gfbc_packer
     output write_t          write_o
 );
 
+  // reset stage
+  logic rst_n;
+
+  gfbc_reset_stage u_reset_stage (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .rst_no(rst_n)
+  );
+
   localparam int unsigned Latency = 2;
+  localparam int unsigned SliceWidth = 32;
+  localparam int unsigned Slices = WordWidth / SliceWidth;
 
   // decision inputs
-  logic            decide_valid_q;
-  palette_result_t palette_q;
-  predict_result_t predict_q;
+  logic                         decide_valid_q;
+  palette_result_t              palette_q;
+  predict_result_t              predict_q;
+  logic                         palette_wins;
+  logic            [Slices-1:0] palette_wins_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       decide_valid_q <= 1'b0;
     end else begin
       decide_valid_q <= palette_valid_i;
     end
   end
 
+  // the data registers load in every clock and only the valid bits mark a result
   always_ff @(posedge clk_i) begin
-    if (palette_valid_i) begin
-      palette_q <= palette_i;
-      predict_q <= predict_i;
-    end
+    palette_q <= palette_i;
+    predict_q <= predict_i;
   end
 
   // mode decision
-  logic palette_wins;
+  // The errors are compared as the results arrive, so the select of the word multiplexer comes
+  // straight from flops, one copy for each slice of the word.
+  assign palette_wins = palette_i.error <= predict_i.error;
 
-  assign palette_wins = palette_q.error <= predict_q.error;
+  for (genvar slice = 0; slice < Slices; slice++) begin : gen_decision
+    (* keep *)
+    always_ff @(posedge clk_i) begin
+      palette_wins_q[slice] <= palette_wins;
+    end
+  end
 
   // word packing
   palette_word_t palette_word;
   predict_word_t predict_word;
+  word_t         palette_data;
+  word_t         predict_data;
   write_t        write_d;
 
   always_comb begin
@@ -59,16 +80,22 @@ module gfbc_packer
     predict_word.step = predict_q.step;
     predict_word.base = predict_q.base;
 
+    palette_data = word_t'(palette_word);
+    predict_data = word_t'(predict_word);
+
     write_d.addr = palette_q.addr;
-    write_d.data = palette_wins ? word_t'(palette_word) : word_t'(predict_word);
+    for (int slice = 0; slice < Slices; slice++) begin
+      write_d.data[slice*SliceWidth+:SliceWidth] = palette_wins_q[slice] ?
+          palette_data[slice*SliceWidth+:SliceWidth] : predict_data[slice*SliceWidth+:SliceWidth];
+    end
   end
 
   // write out
   logic   write_valid_q;
   write_t write_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       write_valid_q <= 1'b0;
     end else begin
       write_valid_q <= decide_valid_q;
@@ -76,9 +103,7 @@ module gfbc_packer
   end
 
   always_ff @(posedge clk_i) begin
-    if (decide_valid_q) begin
-      write_q <= write_d;
-    end
+    write_q <= write_d;
   end
 
   assign write_valid_o = write_valid_q;
@@ -86,29 +111,34 @@ module gfbc_packer
 
 `ifndef SYNTHESIS
   // assertions
-  // disable iff samples rst_ni, which verilator takes for a synchronous use of the reset
+  // disable iff samples rst_n, which verilator takes for a synchronous use of the reset
   /* verilator lint_off SYNCASYNCNET */
   results_paired :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) palette_valid_i == predict_valid_i)
+  assert property (@(posedge clk_i) disable iff (!rst_n) palette_valid_i == predict_valid_i)
   else $error("gfbc_packer: palette and predictive results out of step");
 
   write_latency :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) palette_valid_i |-> ##Latency write_valid_o)
+  assert property (@(posedge clk_i) disable iff (!rst_n) palette_valid_i |-> ##Latency write_valid_o)
   else $error("gfbc_packer: word missing");
 
   write_origin :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) write_valid_o |-> $past(
+  assert property (@(posedge clk_i) disable iff (!rst_n) write_valid_o |-> $past(
       palette_valid_i, Latency
   ))
   else $error("gfbc_packer: word without a result");
 
+  decision_copies_agree :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+    decide_valid_q |-> palette_wins_q == {Slices{palette_q.error <= predict_q.error}})
+  else $error("gfbc_packer: mode decision copies disagree");
+
   mode_legal :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_n)
     write_valid_o |-> (write_o.data[WordWidth-1:WordWidth-2] inside {ModePalette, ModePredict}))
   else $error("gfbc_packer: reserved mode written");
 
   write_known :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) write_valid_o |-> !$isunknown(write_o))
+  assert property (@(posedge clk_i) disable iff (!rst_n) write_valid_o |-> !$isunknown(write_o))
   else $error("gfbc_packer: word has unknown bits");
   /* verilator lint_on SYNCASYNCNET */
 `endif

@@ -17,6 +17,15 @@ module gfbc_predict
     output predict_result_t result_o
 );
 
+  // reset stage
+  logic rst_n;
+
+  gfbc_reset_stage u_reset_stage (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .rst_no(rst_n)
+  );
+
   localparam int unsigned Channels = 3;
   localparam int unsigned StepsPerClock = 2;
   localparam int unsigned ChainClocks = BlockCols / StepsPerClock;
@@ -165,18 +174,17 @@ module gfbc_predict
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       load_valid_q <= 1'b0;
     end else begin
       load_valid_q <= block_valid_i;
     end
   end
 
+  // data registers load in every clock, and only the valid bits mark a block
   always_ff @(posedge clk_i) begin
-    if (block_valid_i) begin
-      load_source_q <= load_source_d;
-    end
+    load_source_q <= load_source_d;
   end
 
   // step code
@@ -195,8 +203,8 @@ module gfbc_predict
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       chain_valid_q[0] <= 1'b0;
     end else begin
       chain_valid_q[0] <= load_valid_q;
@@ -204,9 +212,7 @@ module gfbc_predict
   end
 
   always_ff @(posedge clk_i) begin
-    if (load_valid_q) begin
-      chain_q[0] <= start_d;
-    end
+    chain_q[0] <= start_d;
   end
 
   // dpcm chains
@@ -253,8 +259,8 @@ module gfbc_predict
       end
     end
 
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
+    always_ff @(posedge clk_i or negedge rst_n) begin
+      if (!rst_n) begin
         chain_valid_q[clock+1] <= 1'b0;
       end else begin
         chain_valid_q[clock+1] <= chain_valid_q[clock];
@@ -262,9 +268,7 @@ module gfbc_predict
     end
 
     always_ff @(posedge clk_i) begin
-      if (chain_valid_q[clock]) begin
-        chain_q[clock+1] <= chain_d;
-      end
+      chain_q[clock+1] <= chain_d;
     end
   end
 
@@ -309,7 +313,7 @@ module gfbc_predict
       .sideband_t(coded_t)
   ) u_error (
       .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
+      .rst_ni    (rst_n),
       .valid_i   (chain_valid_q[ChainClocks]),
       .source_i  (error_source),
       .recon_i   (error_recon),
@@ -331,29 +335,29 @@ module gfbc_predict
 
 `ifndef SYNTHESIS
   // assertions
-  // disable iff samples rst_ni, which verilator takes for a synchronous use of the reset
+  // disable iff samples rst_n, which verilator takes for a synchronous use of the reset
   /* verilator lint_off SYNCASYNCNET */
   block_spacing :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) block_valid_i |=> !block_valid_i)
+  assert property (@(posedge clk_i) disable iff (!rst_n) block_valid_i |=> !block_valid_i)
   else $error("gfbc_predict: blocks closer than 2 clocks");
 
   result_latency :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_n)
     block_valid_i |-> ##PredictLatency result_valid_o)
   else $error("gfbc_predict: result missing");
 
   result_origin :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) result_valid_o |-> $past(
+  assert property (@(posedge clk_i) disable iff (!rst_n) result_valid_o |-> $past(
       block_valid_i, PredictLatency
   ))
   else $error("gfbc_predict: result without a block");
 
   result_known :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) result_valid_o |-> !$isunknown(result_o))
+  assert property (@(posedge clk_i) disable iff (!rst_n) result_valid_o |-> !$isunknown(result_o))
   else $error("gfbc_predict: result has unknown bits");
 
   flat_block_exact :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_n)
     result_valid_o && (result_o.step == '0) |-> (result_o.error == '0))
   else $error("gfbc_predict: flat block with nonzero error");
   /* verilator lint_on SYNCASYNCNET */

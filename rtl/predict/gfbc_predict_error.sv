@@ -46,14 +46,11 @@ module gfbc_predict_error
   end
 
   // sideband delay
+  // every data register loads in every clock and only the valid bits mark a block
   always_ff @(posedge clk_i) begin
-    if (valid_i) begin
-      sideband_q[0] <= sideband_i;
-    end
+    sideband_q[0] <= sideband_i;
     for (int unsigned stage = 1; stage < Stages; stage++) begin
-      if (valid_q[stage-1]) begin
-        sideband_q[stage] <= sideband_q[stage-1];
-      end
+      sideband_q[stage] <= sideband_q[stage-1];
     end
   end
 
@@ -77,9 +74,7 @@ module gfbc_predict_error
   end
 
   always_ff @(posedge clk_i) begin
-    if (valid_i) begin
-      square_q <= square_d;
-    end
+    square_q <= square_d;
   end
 
   // group sums
@@ -104,9 +99,7 @@ module gfbc_predict_error
   end
 
   always_ff @(posedge clk_i) begin
-    if (valid_q[0]) begin
-      group_q <= group_d;
-    end
+    group_q <= group_d;
   end
 
   // channel sums
@@ -123,9 +116,7 @@ module gfbc_predict_error
   end
 
   always_ff @(posedge clk_i) begin
-    if (valid_q[1]) begin
-      channel_q <= channel_d;
-    end
+    channel_q <= channel_d;
   end
 
   // block sum
@@ -140,9 +131,7 @@ module gfbc_predict_error
   end
 
   always_ff @(posedge clk_i) begin
-    if (valid_q[2]) begin
-      error_q <= error_d;
-    end
+    error_q <= error_d;
   end
 
   assign valid_o = valid_q[Stages-1];

@@ -1,0 +1,31 @@
+module gfbc_reset_stage (
+    input  logic clk_i,
+    input  logic rst_ni,
+    output logic rst_no
+);
+
+  // Assertion passes straight through the clear pin. Release waits for the
+  // next edge, so the buffer tree behind rst_no starts at a flop and has a
+  // whole period for recovery and removal.
+  logic released_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      released_q <= 1'b0;
+    end else begin
+      released_q <= 1'b1;
+    end
+  end
+
+  assign rst_no = released_q;
+
+  // assertions
+`ifndef SYNTHESIS
+  ClearedWithInput :
+  assert property (@(posedge clk_i) !rst_ni |-> !rst_no);
+
+  ReleasedOneEdgeLate :
+  assert property (@(posedge clk_i) $rose(rst_ni) |-> !rst_no ##1 rst_no);
+`endif
+
+endmodule
