@@ -115,24 +115,79 @@ from them.
 
 The points travel in one delay line in ``gfbc_palette``, eight points per
 position. The first beat of a block is at position ``p`` in clock ``p``, and
-the second beat one position behind it. The initialization reads the whole
-block again in clock 2, from positions 1 (second beat) and 2 (first beat). A
-Lloyd stage reads its points at two positions, at its entry for the assignment
-and six positions later for the cluster sums. The tap is formed from two
-adjacent positions, the second beat at position ``L - 11`` and the first at
-``L - 10``, where ``L`` is the latency, so it needs no register of its own.
+the second beat one position behind it. Every position loads in every clock.
+The bottom row waits one clock in a register of its own, and position 1 takes
+it in the clock after ``block_valid_i``, selected by a registered copy of
+``block_valid_i``. The initialization reads the whole block again in clock 2,
+from positions 1 (second beat) and 2 (first beat). A Lloyd stage reads its
+points at two positions, at its entry for the assignment and six positions
+later for the cluster sums. The tap is formed from two adjacent positions,
+the second beat at position ``L - 11`` and the first at ``L - 10``, where
+``L`` is the latency, so it needs no register of its own.
 
 A value that changes only once per block, such as the word address or the
 centroids that a stage needs again after its beats have passed, is carried by
-``gfbc_block_relay``. Its first copy loads with the value, and copy ``k``
-loads ``2 k`` clocks later from copy ``k - 1``. Because blocks are at least 2
-clocks apart, copy ``k`` holds the value in clocks ``2 k + 1`` and ``2 k + 2``
+``gfbc_block_relay``. Its first copy follows the input in every clock and
+holds the value in the clock after the load. Copy ``k`` loads ``2 k - 1``
+clocks after the value from copy ``k - 1``. Because blocks are at least 2
+clocks apart, copy ``k`` holds the value in clocks ``2 k`` and ``2 k + 1``
 after the load. The word address moves through such a relay with one copy for
-every two positions of the delay line.
+every two positions of the delay line, and slot ``m`` holds it while the first
+beat is at position ``2 m`` or ``2 m + 1``.
 
 Centroids pass from stage to stage in registers that load once per block and
 hold until the next block, so a stage sees its input centroids for the clocks
 of both beats.
+
+Load enables
+~~~~~~~~~~~~
+
+A register loads in every clock unless it must hold a value for longer than
+one clock, because an enable or select that reaches hundreds of flops is
+buffered into long chains after placement. Registers in the pipeline are read
+only in the clock after they are loaded, and the outputs carry data only with
+their valid pulse, so most data registers have no enable and no reset. The
+valid and last markers are reset and travel beside the data.
+
+A register that holds a value, or that selects between two sources, takes its
+enable or select from a flop with no logic after it. That flop is loaded one
+clock ahead, and it is replicated so that no copy drives more than 48 flops.
+Every copy, or chain of strobes, has an ``always_ff`` block of its own with
+the ``keep`` attribute. Synthesis merges copies that lack the attribute or
+share one block, even with the attribute. An assertion checks that the copies
+agree.
+
+.. list-table:: Registers with an enable or select (default build)
+   :header-rows: 1
+
+   * - register
+     - bits
+     - enable or select
+     - copies
+   * - delay line, position 1
+     - 192
+     - registered ``block_valid_i``
+     - 4, one for every two points
+   * - initialization centroids
+     - 144
+     - registered initialization valid
+     - 4, one for every centroid
+   * - relay copies 1 and up
+     - width of the value
+     - load strobe chain
+     - one chain for every 48 bits
+   * - dividends and divisors
+     - 212
+     - registered empty flag
+     - 1 for every centroid (53 bits)
+   * - divider quotients
+     - 144
+     - registered valid of the last divide clock
+     - 4, one for every centroid
+   * - result entries
+     - 96
+     - registered entry select
+     - 1 for every entry (24 bits)
 
 Initialization
 ~~~~~~~~~~~~~~
@@ -205,19 +260,17 @@ beat run in clock ``b`` and ``b + 1`` for the two beats.
 A stage accepts the first beat of the next block two clocks after the previous
 one. The next block's assignment (clocks 0 to 5) therefore runs while the block
 before it is accumulated and divided (clocks 6 to 12), and up to seven blocks
-are in one stage at a time. Every register of a step loads only in the clock in
-which a beat or block is at that step, so a value stays put until the next
-block needs the register. The input centroids pass through a relay inside the
+are in one stage at a time. The input centroids pass through a relay inside the
 stage to be at hand for an empty cluster in clock 8.
 
 The sums and counts of each beat are balanced trees of three adder levels over
-the eight points, and each beat has its own result register. Both are added in
-clock 8, one clock after the second beat.
+the eight points. They pass through two result registers in turn, so in clock
+8 one holds the first beat and the other the second, and both are added.
 
 A cluster is empty when no index of either beat matches it. This test is
-taken from the index matches, with one flag per centroid and beat, and not from
-the summed count, so the select of the dividend does not wait for the count
-adders.
+taken from the index matches and not from the summed count. The flag is
+registered in clock 7 from the second beat's matches and the first beat's
+registered matches, so the select of the dividend in clock 8 is a flop.
 
 Final stage
 ~~~~~~~~~~~
@@ -240,19 +293,21 @@ Final stage
    * - ``b + 5``
      - compare tree, second level
    * - 6
-     - index and distance of every point of the first beat, entry of pixel 0
-       known, entries swapped, first-beat indices remapped, errors of the two
+     - index and distance of every point of the first beat, errors of the two
        halves of the first beat
    * - 7
-     - second-beat indices remapped, errors of its two halves, error of the
-       first beat
+     - entry of pixel 0 known, indices of both beats remapped, entry selects,
+       errors of the two halves of the second beat, error of the first beat
    * - 8
-     - block error, result register loaded
+     - entries swapped, block error, result register loaded
    * - 9
      - ``result_valid_o``
 
-The entries, indices and address wait one clock in a staging register, so the
-result register is loaded in one clock with the block error.
+The indices of the first beat wait one clock, so both beats are remapped in
+clock 7 with the entry of pixel 0 as the anchor. The entry selects are
+registered in clock 7, and the result register picks the entries from the
+palette relay with them in clock 8. The address comes from a relay of its own,
+loaded with the first beat.
 
 The swap of entry 0 with entry ``a`` and the remap of the indices use the same
 function, which exchanges 0 and ``a`` and leaves other values alone. Pixel 0
@@ -327,7 +382,9 @@ then already smaller than the divisor. Each of the twelve steps shifts the next
 dividend bit into the remainder, subtracts the divisor when the trial value is
 not smaller, and shifts the quotient bit in from the right. A step is a 6-bit
 compare and subtract. Three steps are done per clock, so the division takes 4
-clocks.
+clocks. The registers between the clocks have no enable. The quotient register
+holds the new centroids until the next block and loads under its own copies of
+the last valid.
 
 A cluster with no points is given its previous centroid as the dividend and 1
 as the divisor. The divider then returns the previous centroid unchanged, and

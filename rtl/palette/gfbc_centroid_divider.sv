@@ -36,6 +36,9 @@ module gfbc_centroid_divider #(
   if (HeadWidth > DivisorWidth) begin : gen_bad_head
     $error("gfbc_centroid_divider: dividend head wider than the remainder");
   end
+  if (Clocks < 2) begin : gen_bad_clocks
+    $error("gfbc_centroid_divider: the quotient load needs a clock to be prepared");
+  end
 
   // one restoring step
   function automatic work_t divide_step(work_t work, divisor_t divisor);
@@ -78,6 +81,12 @@ module gfbc_centroid_divider #(
     end
   end
 
+  // the quotient register holds until the next block and so keeps its enable. It takes one
+  // registered copy of the last valid for every divisor, set a clock ahead. Each copy has a block
+  // of its own with the attribute, because synthesis merges copies that share one block or lack
+  // the attribute.
+  logic [Divisors-1:0] quotient_load_q;
+
   for (genvar clock = 0; clock < Clocks; clock++) begin : gen_clock
     logic         valid_in;
     divisor_set_t divisor_in;
@@ -108,20 +117,31 @@ module gfbc_centroid_divider #(
       end
     end
 
+    if (clock == Clocks - 2) begin : gen_load
+      for (genvar group = 0; group < Divisors; group++) begin : gen_group
+        (* keep *)
+        always_ff @(posedge clk_i or negedge rst_ni) begin
+          if (!rst_ni) begin
+            quotient_load_q[group] <= 1'b0;
+          end else begin
+            quotient_load_q[group] <= valid_in;
+          end
+        end
+      end
+    end
+
     if (clock < Clocks - 1) begin : gen_pass
       divisor_set_t divisor_q;
       work_set_t    work_q;
 
       always_ff @(posedge clk_i) begin
-        if (valid_in) begin
-          divisor_q <= divisor_in;
-          work_q    <= work_out;
-        end
+        divisor_q <= divisor_in;
+        work_q    <= work_out;
       end
     end else begin : gen_last
       always_ff @(posedge clk_i) begin
-        if (valid_in) begin
-          for (int unsigned group = 0; group < Divisors; group++) begin
+        for (int unsigned group = 0; group < Divisors; group++) begin
+          if (quotient_load_q[group]) begin
             for (int unsigned lane = 0; lane < Lanes; lane++) begin
               quotient_o[group][lane] <= work_out[group][lane].bits;
             end
@@ -137,6 +157,10 @@ module gfbc_centroid_divider #(
 `ifndef SYNTHESIS
   // disable iff samples rst_ni, which verilator takes for a synchronous use of the reset
   /* verilator lint_off SYNCASYNCNET */
+  LoadCopiesAgree :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    quotient_load_q == {Divisors{gen_clock[Clocks-1].valid_in}});
+
   for (genvar group = 0; group < Divisors; group++) begin : gen_check
     DivisorNonZero :
     assert property (@(posedge clk_i) disable iff (!rst_ni) valid_i |-> divisor_i[group] != '0);

@@ -23,7 +23,7 @@ module gfbc_lloyd_stage
   localparam int unsigned CountWidth = $clog2(BlockPixels) + 1;
   localparam int unsigned DividendWidth = SumWidth + FractionBits;
   localparam int unsigned DistanceWidth = 2 * CentroidWidth + 2;
-  localparam int unsigned CentroidCopies = NearestLatency / 2 + 1;
+  localparam int unsigned CentroidCopies = (NearestLatency + 1) / 2 + 1;
 
   typedef channel_t [Channels-1:0] channels_t;
   typedef centroid_channel_t [Channels-1:0] coords_t;
@@ -60,9 +60,9 @@ module gfbc_lloyd_stage
   logic [PaletteSize-1:0] beat_used;
   beat_sum_t [1:0][PaletteSize-1:0][Channels-1:0] beat_sum_q;
   beat_count_t [1:0][PaletteSize-1:0] beat_count_q;
-  logic [1:0][PaletteSize-1:0] beat_used_q;
+  logic [PaletteSize-1:0] beat_used_q;
   logic sum_valid_q;
-  logic [PaletteSize-1:0] empty;
+  logic [PaletteSize-1:0] empty_q;
   sum_t [PaletteSize-1:0][Channels-1:0] total_sum;
   count_t [PaletteSize-1:0] total_count;
 
@@ -167,19 +167,22 @@ module gfbc_lloyd_stage
     end
   end
 
+  // the results of the two beats move through two registers without an enable, so in the clock
+  // after the second beat index 1 holds the second beat and index 0 the first. Emptiness comes from
+  // the index matches of both beats and is registered with the second, so the select of the
+  // dividends is a flop and never waits for the count adders.
   always_ff @(posedge clk_i) begin
-    if (nearest_valid) begin
-      beat_sum_q[nearest_last]   <= beat_sum;
-      beat_count_q[nearest_last] <= beat_count;
-      beat_used_q[nearest_last]  <= beat_used;
-    end
+    beat_sum_q[1]   <= beat_sum;
+    beat_sum_q[0]   <= beat_sum_q[1];
+    beat_count_q[1] <= beat_count;
+    beat_count_q[0] <= beat_count_q[1];
+    beat_used_q     <= beat_used;
+    empty_q         <= ~(beat_used | beat_used_q);
   end
 
   // both beats combined
-  // emptiness comes from the index matches directly, which keeps the adders off the select path
   always_comb begin
     for (int unsigned centroid = 0; centroid < PaletteSize; centroid++) begin
-      empty[centroid] = !beat_used_q[0][centroid] && !beat_used_q[1][centroid];
       total_count[centroid] =
           count_t'(beat_count_q[0][centroid]) + count_t'(beat_count_q[1][centroid]);
       for (int unsigned channel = 0; channel < Channels; channel++) begin
@@ -201,21 +204,19 @@ module gfbc_lloyd_stage
   end
 
   always_ff @(posedge clk_i) begin
-    if (sum_valid_q) begin
-      for (int unsigned centroid = 0; centroid < PaletteSize; centroid++) begin
-        if (empty[centroid]) begin
-          divisor_q[centroid] <= count_t'(1);
-          for (int unsigned channel = 0; channel < Channels; channel++) begin
-            dividend_q[centroid][channel] <=
-                dividend_t'(previous[CentroidCopies-1][centroid][channel]);
-          end
-        end else begin
-          divisor_q[centroid] <= total_count[centroid];
-          for (int unsigned channel = 0; channel < Channels; channel++) begin
-            dividend_q[centroid][channel] <= {
-              total_sum[centroid][channel], total_count[centroid][CountWidth-1:1]
-            };
-          end
+    for (int unsigned centroid = 0; centroid < PaletteSize; centroid++) begin
+      if (empty_q[centroid]) begin
+        divisor_q[centroid] <= count_t'(1);
+        for (int unsigned channel = 0; channel < Channels; channel++) begin
+          dividend_q[centroid][channel] <=
+              dividend_t'(previous[CentroidCopies-1][centroid][channel]);
+        end
+      end else begin
+        divisor_q[centroid] <= total_count[centroid];
+        for (int unsigned channel = 0; channel < Channels; channel++) begin
+          dividend_q[centroid][channel] <= {
+            total_sum[centroid][channel], total_count[centroid][CountWidth-1:1]
+          };
         end
       end
     end
@@ -266,7 +267,7 @@ module gfbc_lloyd_stage
   for (genvar centroid = 0; centroid < PaletteSize; centroid++) begin : gen_check
     EmptyMeansNoPoints :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      sum_valid_q |-> empty[centroid] == (total_count[centroid] == '0));
+      sum_valid_q |-> empty_q[centroid] == (total_count[centroid] == '0));
 
     DivisorInRange :
     assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -105,21 +105,18 @@ module gfbc_nearest_centroid
   end
 
   // points and centroid copies
-  // every group of points reads its own copy of the centroids, because one register driving the
-  // differences of all points was limited by its load after placement. The attribute stops
-  // synthesis from merging the copies.
+  // the data registers load in every clock and are read only with their marker, so no wide
+  // register waits on a valid. Every group of points reads its own copy of the centroids, because
+  // one register driving the differences of all points was limited by its load after placement.
+  // The attribute stops synthesis from merging the copies.
   always_ff @(posedge clk_i) begin
-    if (valid_i) begin
-      point_q <= point_i;
-    end
+    point_q <= point_i;
   end
 
   (* keep *)
   always_ff @(posedge clk_i) begin
-    if (valid_i) begin
-      for (int unsigned group = 0; group < PointGroups; group++) begin
-        centroid_q[group] <= centroid_i;
-      end
+    for (int unsigned group = 0; group < PointGroups; group++) begin
+      centroid_q[group] <= centroid_i;
     end
   end
 
@@ -138,9 +135,7 @@ module gfbc_nearest_centroid
   end
 
   always_ff @(posedge clk_i) begin
-    if (valid_q[0]) begin
-      difference_q <= difference_d;
-    end
+    difference_q <= difference_d;
   end
 
   // square parts
@@ -155,9 +150,7 @@ module gfbc_nearest_centroid
   end
 
   always_ff @(posedge clk_i) begin
-    if (valid_q[1]) begin
-      parts_q <= parts_d;
-    end
+    parts_q <= parts_d;
   end
 
   // six-operand sum
@@ -175,9 +168,7 @@ module gfbc_nearest_centroid
   end
 
   always_ff @(posedge clk_i) begin
-    if (valid_q[2]) begin
-      distance_q <= distance_d;
-    end
+    distance_q <= distance_d;
   end
 
   // compare tree, first level
@@ -192,10 +183,8 @@ module gfbc_nearest_centroid
   end
 
   always_ff @(posedge clk_i) begin
-    if (valid_q[3]) begin
-      pair_closer_q   <= pair_closer_d;
-      pair_distance_q <= distance_q;
-    end
+    pair_closer_q   <= pair_closer_d;
+    pair_distance_q <= distance_q;
   end
 
   // compare tree, second level
@@ -210,11 +199,9 @@ module gfbc_nearest_centroid
   end
 
   always_ff @(posedge clk_i) begin
-    if (valid_q[4]) begin
-      second_pair_q      <= second_pair_d;
-      nearest_closer_q   <= pair_closer_q;
-      nearest_distance_q <= pair_distance;
-    end
+    second_pair_q      <= second_pair_d;
+    nearest_closer_q   <= pair_closer_q;
+    nearest_distance_q <= pair_distance;
   end
 
   assign valid_o = valid_q[Stages-1];

@@ -13,6 +13,15 @@ module gfbc_palette
     output palette_result_t result_o
 );
 
+  // reset stage
+  logic rst_n;
+
+  gfbc_reset_stage u_reset_stage (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .rst_no(rst_n)
+  );
+
   localparam int unsigned Stages = Cfg.lloyd_iters;
 
   // pipeline shape, every latency below follows from it
@@ -26,7 +35,9 @@ module gfbc_palette
   localparam int unsigned FinalStart = InitLatency + Stages * StageLatency;
   localparam int unsigned Latency = FinalStart + FinalLatency;
   localparam int unsigned TapStart = Latency - PredictLatency;
-  localparam int unsigned AddressSlots = (FinalStart + 1) / 2;
+  localparam int unsigned AddressSlots = FinalStart / 2 + 1;
+  localparam int unsigned PointsPerSelect = 2;
+  localparam int unsigned SelectCopies = BlockCols / PointsPerSelect;
 
   if (Stages < 1) begin : gen_bad_stages
     $error("gfbc_palette: at least one Lloyd stage is needed");
@@ -43,11 +54,12 @@ module gfbc_palette
   pixel_t [FinalStart:1][BlockCols-1:0] beat_point_q;
   pixel_t [BlockCols-1:0] upper_q;
 
-  // addresses move at block rate: slot m is loaded as the first beat enters position 2 m and is
-  // read while that beat sits at 2 m + 1 or 2 m + 2
+  // addresses move at block rate: slot m holds the address while the first beat sits at position
+  // 2 m or 2 m + 1
   mem_addr_t address[AddressSlots];
 
   logic second_beat;
+  logic [SelectCopies-1:0] second_beat_q;
 
   logic [Stages:0] centroid_valid;
   centroid_t [PaletteSize-1:0] centroid[Stages+1];
@@ -55,8 +67,8 @@ module gfbc_palette
   // beat delay line
   assign second_beat = beat_valid_q[1] && !beat_last_q[1];
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       beat_valid_q <= '0;
       beat_last_q  <= '0;
     end else begin
@@ -65,12 +77,30 @@ module gfbc_palette
     end
   end
 
+  // the entry of the delay line selects the bottom row in the clock after block_valid_i, from a
+  // registered copy of the valid for every two points. Each copy has a block of its own with the
+  // attribute, because synthesis merges copies that share one block or lack the attribute.
+  for (genvar copy = 0; copy < SelectCopies; copy++) begin : gen_select
+    (* keep *)
+    always_ff @(posedge clk_i or negedge rst_n) begin
+      if (!rst_n) begin
+        second_beat_q[copy] <= 1'b0;
+      end else begin
+        second_beat_q[copy] <= block_valid_i;
+      end
+    end
+  end
+
   always_ff @(posedge clk_i) begin
-    if (block_valid_i) begin
-      upper_q <= block_i.pixel[BlockPixels-1:BlockCols];
-      beat_point_q[1] <= block_i.pixel[BlockCols-1:0];
-    end else begin
-      beat_point_q[1] <= upper_q;
+    upper_q <= block_i.pixel[BlockPixels-1:BlockCols];
+    for (int unsigned copy = 0; copy < SelectCopies; copy++) begin
+      for (int unsigned member = 0; member < PointsPerSelect; member++) begin
+        if (second_beat_q[copy]) begin
+          beat_point_q[1][copy*PointsPerSelect+member] <= upper_q[copy*PointsPerSelect+member];
+        end else begin
+          beat_point_q[1][copy*PointsPerSelect+member] <= block_i.pixel[copy*PointsPerSelect+member];
+        end
+      end
     end
     for (int unsigned position = 2; position <= FinalStart; position++) begin
       beat_point_q[position] <= beat_point_q[position-1];
@@ -83,7 +113,7 @@ module gfbc_palette
       .Copies(AddressSlots)
   ) u_address (
       .clk_i (clk_i),
-      .rst_ni(rst_ni),
+      .rst_ni(rst_n),
       .load_i(block_valid_i),
       .data_i(block_i.addr),
       .data_o(address)
@@ -93,7 +123,7 @@ module gfbc_palette
   // the low and high points are picked from the block in clock 2, where the delay line holds it
   gfbc_palette_init u_init (
       .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
+      .rst_ni          (rst_n),
       .block_valid_i   (block_valid_i),
       .pixel_i         (block_i.pixel),
       .held_pixel_i    ({beat_point_q[1], beat_point_q[2]}),
@@ -110,7 +140,7 @@ module gfbc_palette
         .DivideStepsPerClock(DivideStepsPerClock)
     ) u_stage (
         .clk_i           (clk_i),
-        .rst_ni          (rst_ni),
+        .rst_ni          (rst_n),
         .beat_valid_i    (beat_valid_q[Start]),
         .beat_last_i     (beat_last_q[Start]),
         .beat_point_i    (beat_point_q[Start]),
@@ -126,12 +156,12 @@ module gfbc_palette
       .NearestLatency(NearestLatency)
   ) u_final (
       .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
+      .rst_ni        (rst_n),
       .beat_valid_i  (beat_valid_q[FinalStart]),
       .beat_last_i   (beat_last_q[FinalStart]),
       .beat_point_i  (beat_point_q[FinalStart]),
       .centroid_i    (centroid[Stages]),
-      .addr_i        (address[(FinalStart-1)/2]),
+      .addr_i        (address[FinalStart/2]),
       .result_valid_o(result_valid_o),
       .result_o      (result_o)
   );
@@ -139,34 +169,38 @@ module gfbc_palette
   // tap for the predictive path
   assign tap_valid_o = beat_valid_q[TapStart-1] && beat_last_q[TapStart-1];
   assign tap_o.pixel = {beat_point_q[TapStart-1], beat_point_q[TapStart]};
-  assign tap_o.addr  = address[(TapStart-1)/2];
+  assign tap_o.addr  = address[TapStart/2];
 
   // assertions
 `ifndef SYNTHESIS
-  // disable iff samples rst_ni, which verilator takes for a synchronous use of the reset
+  // disable iff samples rst_n, which verilator takes for a synchronous use of the reset
   /* verilator lint_off SYNCASYNCNET */
   InputSpacing :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) block_valid_i |=> !block_valid_i);
+  assert property (@(posedge clk_i) disable iff (!rst_n) block_valid_i |=> !block_valid_i);
+
+  SelectCopiesAgree :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+    second_beat_q == {SelectCopies{second_beat}});
 
   for (genvar stage = 0; stage <= Stages; stage++) begin : gen_check
     localparam int unsigned Start = InitLatency + stage * StageLatency;
 
     CentroidsMeetFirstBeat :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
+    assert property (@(posedge clk_i) disable iff (!rst_n)
       centroid_valid[stage] == (beat_valid_q[Start] && !beat_last_q[Start]));
   end
 
   TapBeforeResult :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_n)
     tap_valid_o |-> ##PredictLatency result_valid_o);
 
   ResultAfterTap :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) result_valid_o |-> $past(
+  assert property (@(posedge clk_i) disable iff (!rst_n) result_valid_o |-> $past(
       tap_valid_o, PredictLatency
   ));
 
   FixedLatency :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_n)
     block_valid_i |-> ##Latency result_valid_o);
   /* verilator lint_on SYNCASYNCNET */
 `endif

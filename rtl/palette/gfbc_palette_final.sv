@@ -20,8 +20,8 @@ module gfbc_palette_final
   localparam int unsigned HalfPoints = BlockCols / 2;
   localparam int unsigned HalfErrorWidth = DistanceWidth + $clog2(HalfPoints);
   localparam int unsigned BeatErrorWidth = DistanceWidth + $clog2(BlockCols);
-  localparam int unsigned PaletteCopies = (NearestLatency - 2) / 2 + 1;
-  localparam int unsigned AddressCopies = (NearestLatency - 1) / 2 + 1;
+  localparam int unsigned PaletteCopies = (NearestLatency + 1) / 2 + 1;
+  localparam int unsigned AddressCopies = (NearestLatency + 2) / 2 + 1;
 
   localparam centroid_channel_t RoundingBias = centroid_channel_t'(1 << (FractionBits - 1));
   localparam centroid_channel_t CentroidMax = centroid_channel_t'(255 << FractionBits);
@@ -48,14 +48,13 @@ module gfbc_palette_final
   palette_index_t [BlockCols-1:0] nearest_index;
   distance_t [BlockCols-1:0] nearest_distance;
 
+  palette_index_t [BlockCols-1:0] first_index_q;
   palette_index_t anchor;
-  palette_index_t anchor_q;
+  palette_index_t [PaletteSize-1:0] entry_select_q;
   half_error_t [1:0] half_error;
   half_error_t [1:0] half_error_q;
   beat_error_t partial_error_q;
-  pixel_t [PaletteSize-1:0] entry_q;
   palette_index_t [BlockPixels-1:1] index_q;
-  mem_addr_t result_addr_q;
   palette_result_t result_q;
 
   function automatic channel_t round_channel(centroid_channel_t value);
@@ -98,9 +97,9 @@ module gfbc_palette_final
     end
   end
 
-  // palette and address kept for the reorder
+  // palette and address kept for the result
   // the centroids are held only for the two beats and the address only for the first, so both are
-  // relayed until the first beat's indices
+  // relayed until the result register
   gfbc_block_relay #(
       .data_t(palette_t),
       .Copies(PaletteCopies)
@@ -154,47 +153,41 @@ module gfbc_palette_final
     end
   end
 
+  // the registers from here to the result load in every clock, because each is read only in the
+  // clock after it is loaded and the result only with its valid
   always_ff @(posedge clk_i) begin
-    if (nearest_valid) begin
-      half_error_q <= half_error;
+    half_error_q <= half_error;
+  end
+
+  // reorder
+  // the first beat's indices wait one clock, so that both beats are remapped together with the
+  // entry of pixel 0 as the anchor. The entry selects are registered, so the result register
+  // picks the entries with a flop.
+  assign anchor = first_index_q[0];
+
+  always_ff @(posedge clk_i) begin
+    first_index_q <= nearest_index;
+    for (int unsigned entry = 0; entry < PaletteSize; entry++) begin
+      entry_select_q[entry] <= reorder(palette_index_t'(entry), anchor);
+    end
+    for (int unsigned pixel = 1; pixel < BlockCols; pixel++) begin
+      index_q[pixel] <= reorder(first_index_q[pixel], anchor);
+    end
+    for (int unsigned pixel = 0; pixel < BlockCols; pixel++) begin
+      index_q[BlockCols+pixel] <= reorder(nearest_index[pixel], anchor);
     end
   end
 
-  // reorder and result
-  // pixel 0 arrives in the first beat, so its entry is the anchor for both beats
-  assign anchor = nearest_last ? anchor_q : nearest_index[0];
-
+  // block error and result
   always_ff @(posedge clk_i) begin
-    if (nearest_valid && !nearest_last) begin
-      anchor_q      <= nearest_index[0];
-      result_addr_q <= addr_copy[AddressCopies-1];
-      for (int unsigned entry = 0; entry < PaletteSize; entry++) begin
-        entry_q[entry] <=
-            pixel_t'(palette_copy[PaletteCopies-1][reorder(palette_index_t'(entry), anchor)]);
-      end
-      for (int unsigned pixel = 1; pixel < BlockCols; pixel++) begin
-        index_q[pixel] <= reorder(nearest_index[pixel], anchor);
-      end
+    partial_error_q <= beat_error_t'(half_error_q[0]) + beat_error_t'(half_error_q[1]);
+    for (int unsigned entry = 0; entry < PaletteSize; entry++) begin
+      result_q.entry[entry] <= pixel_t'(palette_copy[PaletteCopies-1][entry_select_q[entry]]);
     end
-    if (nearest_valid && nearest_last) begin
-      for (int unsigned pixel = 0; pixel < BlockCols; pixel++) begin
-        index_q[BlockCols+pixel] <= reorder(nearest_index[pixel], anchor);
-      end
-    end
-  end
-
-  // block error, one clock behind the indices
-  always_ff @(posedge clk_i) begin
-    if (error_valid_q && !error_last_q) begin
-      partial_error_q <= beat_error_t'(half_error_q[0]) + beat_error_t'(half_error_q[1]);
-    end
-    if (error_valid_q && error_last_q) begin
-      result_q.entry <= entry_q;
-      result_q.index <= index_q;
-      result_q.error <= error_t'(partial_error_q) + error_t'(half_error_q[0])
-          + error_t'(half_error_q[1]);
-      result_q.addr <= result_addr_q;
-    end
+    result_q.index <= index_q;
+    result_q.error <= error_t'(partial_error_q) + error_t'(half_error_q[0])
+        + error_t'(half_error_q[1]);
+    result_q.addr <= addr_copy[AddressCopies-1];
   end
 
   assign result_valid_o = result_valid_q;
@@ -217,9 +210,8 @@ module gfbc_palette_final
   end
 
   PixelZeroShowsEntryZero :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    nearest_valid && !nearest_last |-> reorder(
-      nearest_index[0], anchor
+  assert property (@(posedge clk_i) disable iff (!rst_ni) nearest_valid && nearest_last |-> reorder(
+      first_index_q[0], anchor
   ) == '0);
 
   ResultKnown :

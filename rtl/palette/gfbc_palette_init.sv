@@ -45,6 +45,7 @@ module gfbc_palette_init
   } extreme_t;
 
   logic [Stages-1:0] valid_q;
+  logic [PaletteSize-1:0] centroid_load_q;
 
   channels_t [BlockPixels-1:0] pixel;
   channels_t [BlockPixels-1:0] held_pixel;
@@ -131,11 +132,11 @@ module gfbc_palette_init
     end
   end
 
+  // the registers up to the centroids load in every clock, since each is read only in the clock
+  // after its step
   always_ff @(posedge clk_i) begin
-    if (block_valid_i) begin
-      low_quarter_q  <= low_quarter;
-      high_quarter_q <= high_quarter;
-    end
+    low_quarter_q  <= low_quarter;
+    high_quarter_q <= high_quarter;
   end
 
   // last two tree levels
@@ -156,22 +157,18 @@ module gfbc_palette_init
   // channel, because one index register driving all selects was limited by its load after
   // placement. The attribute stops synthesis from merging the copies.
   always_ff @(posedge clk_i) begin
-    if (valid_q[0]) begin
-      for (int unsigned channel = 0; channel < Channels; channel++) begin
-        low_value_q[channel]  <= low[channel].value;
-        high_value_q[channel] <= high[channel].value;
-      end
+    for (int unsigned channel = 0; channel < Channels; channel++) begin
+      low_value_q[channel]  <= low[channel].value;
+      high_value_q[channel] <= high[channel].value;
     end
   end
 
   (* keep *)
   always_ff @(posedge clk_i) begin
-    if (valid_q[0]) begin
-      for (int unsigned channel = 0; channel < Channels; channel++) begin
-        for (int unsigned component = 0; component < Channels; component++) begin
-          low_index_q[channel][component]  <= low[channel].index;
-          high_index_q[channel][component] <= high[channel].index;
-        end
+    for (int unsigned channel = 0; channel < Channels; channel++) begin
+      for (int unsigned component = 0; component < Channels; component++) begin
+        low_index_q[channel][component]  <= low[channel].index;
+        high_index_q[channel][component] <= high[channel].index;
       end
     end
   end
@@ -200,18 +197,14 @@ module gfbc_palette_init
   end
 
   always_ff @(posedge clk_i) begin
-    if (valid_q[1]) begin
-      low_candidate_q  <= low_candidate;
-      high_candidate_q <= high_candidate;
-    end
+    low_candidate_q  <= low_candidate;
+    high_candidate_q <= high_candidate;
   end
 
   (* keep *)
   always_ff @(posedge clk_i) begin
-    if (valid_q[1]) begin
-      for (int unsigned component = 0; component < Channels; component++) begin
-        widest_q[component] <= widest;
-      end
+    for (int unsigned component = 0; component < Channels; component++) begin
+      widest_q[component] <= widest;
     end
   end
 
@@ -224,23 +217,47 @@ module gfbc_palette_init
   end
 
   always_ff @(posedge clk_i) begin
-    if (valid_q[2]) begin
-      low_point_q  <= low_point;
-      high_point_q <= high_point;
-      for (int unsigned channel = 0; channel < Channels; channel++) begin
-        low_blend_q[channel]  <= blend(low_point[channel], high_point[channel]);
-        high_blend_q[channel] <= blend(high_point[channel], low_point[channel]);
-      end
+    low_point_q  <= low_point;
+    high_point_q <= high_point;
+    for (int unsigned channel = 0; channel < Channels; channel++) begin
+      low_blend_q[channel]  <= blend(low_point[channel], high_point[channel]);
+      high_blend_q[channel] <= blend(high_point[channel], low_point[channel]);
     end
   end
 
   // centroids in 8.4
+  // the centroids hold for both beats of the first stage, so they keep an enable. Every centroid
+  // takes its own registered copy of the valid, in a block of its own with the attribute, because
+  // synthesis merges copies that share one block or lack the attribute.
+  for (genvar centroid = 0; centroid < PaletteSize; centroid++) begin : gen_load
+    (* keep *)
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        centroid_load_q[centroid] <= 1'b0;
+      end else begin
+        centroid_load_q[centroid] <= valid_q[2];
+      end
+    end
+  end
+
   always_ff @(posedge clk_i) begin
-    if (valid_q[3]) begin
+    if (centroid_load_q[0]) begin
       for (int unsigned channel = 0; channel < Channels; channel++) begin
         centroid_q[0][channel] <= {low_point_q[channel], FractionBits'(0)};
+      end
+    end
+    if (centroid_load_q[1]) begin
+      for (int unsigned channel = 0; channel < Channels; channel++) begin
         centroid_q[1][channel] <= third(low_blend_q[channel]);
+      end
+    end
+    if (centroid_load_q[2]) begin
+      for (int unsigned channel = 0; channel < Channels; channel++) begin
         centroid_q[2][channel] <= third(high_blend_q[channel]);
+      end
+    end
+    if (centroid_load_q[3]) begin
+      for (int unsigned channel = 0; channel < Channels; channel++) begin
         centroid_q[3][channel] <= {high_point_q[channel], FractionBits'(0)};
       end
     end
@@ -264,6 +281,10 @@ module gfbc_palette_init
   WidestSpansRange :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     valid_q[1] |-> high_value_q[widest] >= low_value_q[widest]);
+
+  LoadCopiesAgree :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    centroid_load_q == {PaletteSize{valid_q[3]}});
 
   HeldBlockKnown :
   assert property (@(posedge clk_i) disable iff (!rst_ni) valid_q[1] |-> !$isunknown(held_pixel_i));
