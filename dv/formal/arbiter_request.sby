@@ -1,18 +1,23 @@
+[tasks]
+prove
+cover
+
 [options]
-mode prove
+prove: mode prove
+cover: mode cover
+cover: depth 20
 timeout 600
 
 [engines]
-abc pdr
+prove: abc pdr
+cover: smtbmc yices
 
 [script]
-read_slang -D FORMAL --top formal_arbiter_request gfbc_pkg.sv gfbc_fifo.sv gfbc_arbiter.sv formal_arbiter_pkg.sv formal_arbiter_env.sv formal_arbiter_request.sv
+read_slang -D FORMAL --top formal_arbiter_request -f rtl/common/common.f -f rtl/arbiter/arbiter.f formal_arbiter_pkg.sv formal_arbiter_env.sv formal_arbiter_request.sv
 prep -top formal_arbiter_request
 
 [files]
-rtl/common/gfbc_pkg.sv
-rtl/common/gfbc_fifo.sv
-rtl/arbiter/gfbc_arbiter.sv
+rtl
 dv/formal/formal_arbiter_pkg.sv
 dv/formal/formal_arbiter_env.sv
 dv/formal/formal_arbiter_request.sv

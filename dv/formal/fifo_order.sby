@@ -1,15 +1,21 @@
+[tasks]
+prove
+cover
+
 [options]
-mode prove
+prove: mode prove
+cover: mode cover
+cover: depth 16
 timeout 600
 
 [engines]
-abc pdr
+prove: abc pdr
+cover: smtbmc yices
 
 [script]
-read_slang -D FORMAL --top formal_fifo_order -G DataWidth=2 gfbc_pkg.sv gfbc_fifo.sv formal_fifo_order.sv
+read_slang -D FORMAL --top formal_fifo_order -G DataWidth=2 -f rtl/common/common.f formal_fifo_order.sv
 prep -top formal_fifo_order
 
 [files]
-rtl/common/gfbc_pkg.sv
-rtl/common/gfbc_fifo.sv
+rtl
 dv/formal/formal_fifo_order.sv

@@ -1,34 +1,56 @@
-# formal proofs of the memory path and their properties in simulation
+# formal proofs of the memory path and the row cache, and their properties in simulation
 
 FORMAL_BUILD := $(or $(BUILD),build)/formal
-FORMAL_PROOFS := fifo_order arbiter_request arbiter_write arbiter_drop
+FORMAL_PROOFS := fifo_order arbiter_request arbiter_write arbiter_drop arbiter_write_bound \
+	arbiter_fetch_bound decoder_cache
+FORMAL_JOBS ?= 3
 FORMAL_SVA_SEEDS := 1 3 4
-FORMAL_SOURCES := rtl/common/gfbc_pkg.sv rtl/common/gfbc_fifo.sv rtl/arbiter/gfbc_arbiter.sv \
-	dv/formal/formal_arbiter_pkg.sv dv/formal/formal_arbiter_env.sv \
+FORMAL_SOURCES := $(shell cat rtl/common/common.f rtl/arbiter/arbiter.f rtl/decoder/decoder.f) \
+	dv/formal/formal_arbiter_pkg.sv dv/formal/formal_arbiter_env.sv dv/formal/formal_decoder_pkg.sv \
 	$(foreach proof,$(FORMAL_PROOFS),dv/formal/formal_$(proof).sv) dv/formal/tb_formal.sv
 
 .PHONY: formal
 
-# every proof runs abc pdr, so a pass is unbounded. a timeout or an unknown
-# result counts as a failure.
+# Each proof has a prove task and a cover task, and both must pass. The engine and depth of the
+# prove task are read from its .sby file, so a bounded proof reports its depth. A timeout, an
+# unknown result or a missing status counts as a failure.
 formal:
 	@mkdir -p $(FORMAL_BUILD)
-	@for proof in $(FORMAL_PROOFS); do \
-		( TMPDIR=/tmp sby -f -d $(FORMAL_BUILD)/$$proof dv/formal/$$proof.sby \
-			> $(FORMAL_BUILD)/$$proof.log 2>&1 ) & \
-	done; wait
+	@printf '%s\n' $(foreach proof,$(FORMAL_PROOFS),$(proof):prove $(proof):cover) | \
+		xargs -P $(FORMAL_JOBS) -I {} sh -c 'proof=$${1%:*}; task=$${1#*:}; \
+			rm -rf $(FORMAL_BUILD)/$$proof-$$task; \
+			TMPDIR=/tmp sby -f -d $(FORMAL_BUILD)/$$proof-$$task dv/formal/$$proof.sby $$task \
+				> $(FORMAL_BUILD)/$$proof-$$task.log 2>&1; true' sh {}
 	@passed=0; failed=0; \
 	for proof in $(FORMAL_PROOFS); do \
-		status=$$(cat $(FORMAL_BUILD)/$$proof/status 2>/dev/null | cut -d ' ' -f 1); \
-		seconds=$$(sed -n 's/.*summary: Elapsed clock time.*(\([0-9]*\)).*/\1/p' $(FORMAL_BUILD)/$$proof.log); \
-		if [ "$$status" = "PASS" ]; then passed=$$((passed + 1)); \
-			echo "PASS $$proof: unbounded, abc pdr, $${seconds} s"; \
-		else failed=$$((failed + 1)); \
-			echo "FAIL $$proof: $${status:-no result}, see $(FORMAL_BUILD)/$$proof.log"; fi; \
+		sby_file=dv/formal/$$proof.sby; \
+		engine=$$(awk '/^\[/ { section = $$0 } section == "[engines]" && sub(/^prove: */, "")' \
+			$$sby_file 2>/dev/null); \
+		mode=$$(sed -n 's/^prove: mode //p' $$sby_file 2>/dev/null); \
+		depth=$$(sed -n 's/^prove: depth //p' $$sby_file 2>/dev/null); \
+		cover_depth=$$(sed -n 's/^cover: depth //p' $$sby_file 2>/dev/null); \
+		prove_status=$$(cut -d ' ' -f 1 $(FORMAL_BUILD)/$$proof-prove/status 2>/dev/null); \
+		cover_status=$$(cut -d ' ' -f 1 $(FORMAL_BUILD)/$$proof-cover/status 2>/dev/null); \
+		covers=$$(grep -c 'Reached cover statement' $(FORMAL_BUILD)/$$proof-cover.log 2>/dev/null); \
+		deepest=$$(sed -n 's/.*Reached cover statement in step \([0-9]*\).*/\1/p' \
+			$(FORMAL_BUILD)/$$proof-cover.log 2>/dev/null | sort -n | tail -n 1); \
+		seconds=$$(sed -n 's/.*summary: Elapsed clock time.*(\([0-9]*\)).*/\1/p' \
+			$(FORMAL_BUILD)/$$proof-prove.log 2>/dev/null); \
+		if [ -z "$$engine" ]; then bound="no prove task"; \
+		elif [ "$$mode" = prove ] && case "$$engine" in abc\ pdr*) true;; *) false;; esac; then \
+			bound="unbounded"; else bound="bounded to depth $${depth:-20}"; fi; \
+		summary="$$bound ($$engine), $${seconds:-?} s, $$covers covers reached by step $${deepest:-none} of $$cover_depth"; \
+		if [ "$$prove_status" = PASS ] && [ "$$cover_status" = PASS ] && [ "$$covers" -gt 0 ]; then \
+			passed=$$((passed + 1)); echo "PASS $$proof: $$summary"; \
+		else \
+			failed=$$((failed + 1)); \
+			echo "FAIL $$proof: proof $${prove_status:-no result}, covers $${cover_status:-no result}, $$summary"; \
+			grep -h -m 3 'failed assertion\|unreached cover\|ERROR' $(FORMAL_BUILD)/$$proof-*.log 2>/dev/null; \
+		fi; \
 	done; \
 	mkdir -p $(FORMAL_BUILD)/sva; \
 	if verilator --binary --timing --assert --x-initial unique --x-assign unique \
-		--timescale 1ns/1ps -Wno-fatal -O2 --top-module tb_formal -j 4 \
+		--timescale 1ns/1ps -Wno-fatal -O2 --top-module tb_formal -j $(FORMAL_JOBS) \
 		--Mdir $(FORMAL_BUILD)/sva -o Vtb_formal $(FORMAL_SOURCES) \
 		> $(FORMAL_BUILD)/sva/build.log 2>&1; then \
 		for seed in $(FORMAL_SVA_SEEDS); do \

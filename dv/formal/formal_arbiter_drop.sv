@@ -122,6 +122,14 @@ module formal_arbiter_drop
     end
   end
 
+  // triggers
+  always_comb begin
+    if (rst_ni) begin
+      cover (data_valid && stage_q[2].word != '0);
+      cover (stage_now[2].valid && stage_now[2].dropped && stimulus_i.rvalid);
+    end
+  end
+
 `else
 
   // data only for reads not dropped, with bank, word and data

@@ -83,6 +83,15 @@ module formal_arbiter_env
     else pending_q <= pending_q + count_t'(write_accepted_o) - count_t'(write_taken_o);
   end
 
+  // The block stays in reset for one clock after rst_ni rises, and the units that drive the
+  // write and fetch ports are in reset with it, so nothing is offered in that clock.
+  logic live_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) live_q <= 1'b0;
+    else live_q <= 1'b1;
+  end
+
   // memory and decoder behaviour
   logic             fetch_waiting_q;
   fetch_cmd_t       fetch_q;
@@ -113,6 +122,7 @@ module formal_arbiter_env
     if (!started_q) assume (!rst_ni);
     if (rst_ni && fetch_waiting_q) assume (stimulus_i.fetch_valid && fetch == fetch_q);
     if (rst_ni && read_age_q[1]) assume (stimulus_i.rvalid);
+    if (!live_q) assume (!stimulus_i.write_valid && !stimulus_i.fetch_valid);
   end
 
 `else
@@ -121,6 +131,8 @@ module formal_arbiter_env
   assume property (@(posedge clk_i) disable iff (!rst_ni)
       fetch_waiting_q |-> stimulus_i.fetch_valid && fetch == fetch_q);
   assume property (@(posedge clk_i) disable iff (!rst_ni) read_age_q[1] |-> stimulus_i.rvalid);
+  assume property (@(posedge clk_i) disable iff (!rst_ni)
+      !live_q |-> !stimulus_i.write_valid && !stimulus_i.fetch_valid);
 
 `endif
 

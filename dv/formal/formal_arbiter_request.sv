@@ -58,6 +58,15 @@ module formal_arbiter_request
     if (rst_ni) assert (pending <= count_t'(Depth));
   end
 
+  // triggers
+  always_comb begin
+    if (rst_ni) begin
+      cover (held_q && mem_req.valid && !mem_req.write && pending != '0);
+      cover (mem_req.valid && !mem_req.write && !held_q);
+      cover (pending == count_t'(Depth));
+    end
+  end
+
 `else
 
   // request held until taken, reads behind writes, withdrawn in reset

@@ -169,6 +169,15 @@ module formal_arbiter_write
     if (rst_ni && first_due) assert (write_taken && first_ahead_q == '0);
   end
 
+  // triggers
+  always_comb begin
+    if (rst_ni) begin
+      cover (leave_second && second_ahead_q == '0);
+      cover (overrun && write_taken);
+      cover (first_due && first_bound_q > count_t'(1));
+    end
+  end
+
 `else
 
   // order, nothing lost or duplicated, exact overruns

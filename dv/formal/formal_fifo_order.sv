@@ -145,6 +145,14 @@ module formal_fifo_order #(
     end
   end
 
+  // triggers
+  always_comb begin
+    if (rst_ni) begin
+      cover (pop_second && first_popped_q);
+      cover (full && pop_i);
+    end
+  end
+
 `else
 
   // environment

@@ -73,6 +73,57 @@ module tb_formal;
       .stimulus_i(stimulus)
   );
 
+  formal_arbiter_write_bound #(
+      .Depth(Depth)
+  ) u_write_bound (
+      .clk_i     (clk),
+      .rst_ni    (rst_n),
+      .stimulus_i(stimulus)
+  );
+
+  formal_arbiter_fetch_bound #(
+      .Depth(Depth)
+  ) u_fetch_bound (
+      .clk_i     (clk),
+      .rst_ni    (rst_n),
+      .stimulus_i(stimulus)
+  );
+
+  // scan side stimulus of the row cache harness
+  formal_decoder_pkg::decoder_stimulus_t scan_stimulus;
+
+  logic scan_de = 1'b0;
+  logic scan_hsync = 1'b0;
+  logic scan_vsync = 1'b0;
+  logic scan_enable = 1'b0;
+  logic [formal_decoder_pkg::WidthBits-1:0] scan_width = 1;
+  logic [formal_decoder_pkg::HeightBits-1:0] scan_height = 1;
+  logic fetch_ready = 1'b0;
+  logic deliver = 1'b0;
+  logic deliver_bank = 1'b0;
+  logic [1:0] deliver_data = '0;
+
+  always_comb begin
+    scan_stimulus = '{
+        scan_de: scan_de,
+        scan_hsync: scan_hsync,
+        scan_vsync: scan_vsync,
+        enable: scan_enable,
+        width: scan_width,
+        height: scan_height,
+        fetch_ready: fetch_ready,
+        deliver: deliver,
+        deliver_bank: deliver_bank,
+        data: deliver_data
+    };
+  end
+
+  formal_decoder_cache u_cache (
+      .clk_i     (clk),
+      .rst_ni    (rst_n),
+      .stimulus_i(scan_stimulus)
+  );
+
   // episode state
   ready_mode_e ready_mode = ReadyAlways;
   int unsigned episode_clock = 0;
@@ -82,6 +133,8 @@ module tb_formal;
   bit fifo_second_sent = 0;
   bit write_first_sent = 0;
   bit write_second_sent = 0;
+  bit write_bound_sent = 0;
+  bit writes_quiet = 0;
   bit reset_after_take = 0;
 
   // events seen
@@ -91,6 +144,107 @@ module tb_formal;
   int unsigned overruns = 0;
   int unsigned reads_delivered = 0;
   int unsigned reads_dropped = 0;
+  int unsigned write_bounds_due = 0;
+  int unsigned fetches_done = 0;
+  int unsigned fetch_bounds_reached = 0;
+
+  // scan timing, frames of blank and active lines with DE gaps and stray syncs
+  typedef enum int unsigned {
+    ScanVsync,
+    ScanHsync,
+    ScanPorch,
+    ScanActive
+  } scan_phase_e;
+
+  scan_phase_e scan_phase = ScanVsync;
+  int unsigned scan_left = 1;
+  int unsigned beats_left = 0;
+  int unsigned lines_left = 0;
+  int unsigned blank_lines = 0;
+
+  int unsigned cache_words = 0;
+  int unsigned cache_reads = 0;
+  int unsigned stale_words = 0;
+  int unsigned refetches = 0;
+
+  always @(posedge clk) begin
+    logic de;
+    logic hsync;
+    logic vsync;
+
+    de = 1'b0;
+    hsync = 1'b0;
+    vsync = 1'b0;
+    case (scan_phase)
+      ScanVsync: begin
+        vsync = 1'b1;
+        scan_left--;
+        if (scan_left == 0) begin
+          scan_phase  = ScanHsync;
+          blank_lines = $urandom % 4;
+          lines_left  = blank_lines + 1 + $urandom % 9;
+        end
+      end
+      ScanHsync: begin
+        hsync = 1'b1;
+        scan_phase = ScanPorch;
+        scan_left = $urandom % 4;
+        beats_left = blank_lines != 0 ? 0 : 1 + $urandom % 10;
+        if (blank_lines != 0) blank_lines--;
+      end
+      ScanPorch: begin
+        if (scan_left != 0) scan_left--;
+        else scan_phase = ScanActive;
+      end
+      default: begin
+        if (beats_left != 0) begin
+          if ($urandom % 4 != 0) begin
+            de = 1'b1;
+            beats_left--;
+          end
+        end else if (lines_left > 1) begin
+          lines_left--;
+          scan_phase = ScanHsync;
+        end else begin
+          scan_phase = ScanVsync;
+          scan_left  = 1 + $urandom % 2;
+        end
+      end
+    endcase
+    if ($urandom % 500 == 0) begin
+      de = 1'b0;
+      hsync = 1'b1;
+    end
+    if ($urandom % 700 == 0) begin
+      de = 1'b0;
+      vsync = 1'b1;
+    end
+    scan_de <= de;
+    scan_hsync <= hsync;
+    scan_vsync <= vsync;
+
+    // fetch port, words returned at random
+    fetch_ready <= 1'($urandom % 2);
+    deliver <= $urandom % 4 != 0;
+    deliver_bank <= 1'($urandom);
+    deliver_data <= 2'($urandom);
+
+    if (rst_n && |u_cache.ram_write) cache_words <= cache_words + 1;
+    if (rst_n && |u_cache.scan_read) cache_reads <= cache_reads + 1;
+    if (rst_n && u_cache.delivered_q.valid && u_cache.delivered_stale)
+      stale_words <= stale_words + 1;
+    if (rst_n && u_cache.fresh && u_cache.row_q[u_cache.fetch.bank] >= 2)
+      refetches <= refetches + 1;
+  end
+
+  // scan settings change only in reset and in the clock the decoder takes a scan VSYNC
+  always @(negedge clk) begin
+    if (!rst_n || u_cache.frame_start) begin
+      scan_enable <= $urandom % 8 != 0;
+      scan_width  <= formal_decoder_pkg::WidthBits'(1 + $urandom % 16);
+      scan_height <= formal_decoder_pkg::HeightBits'(1 + $urandom % 6);
+    end
+  end
 
   function automatic logic [7:0] fifo_word();
     logic [7:0] word;
@@ -102,7 +256,10 @@ module tb_formal;
 
   function automatic logic [3:0] write_word();
     logic [3:0] word;
-    do word = 4'($urandom); while (word == u_write.token_first || word == u_write.token_second);
+    do
+    word = 4'($urandom);
+    while (word == u_write.token_first || word == u_write.token_second ||
+           word == u_write_bound.token);
     return word;
   endfunction
 
@@ -127,6 +284,7 @@ module tb_formal;
     bit restart;
     bit first_sent;
     bit second_sent;
+    bit bound_sent;
 
     if (u_fifo_order.pop_first || u_fifo_order.pop_second) fifo_tokens_left <= fifo_tokens_left + 1;
     if (rst_n && (u_write.leave_first || u_write.leave_second))
@@ -136,6 +294,9 @@ module tb_formal;
     if (rst_n && u_drop.data_valid) reads_delivered <= reads_delivered + 1;
     if (rst_n && u_drop.stage_now[2].valid && u_drop.stage_now[2].dropped)
       reads_dropped <= reads_dropped + 1;
+    if (rst_n && u_write_bound.due) write_bounds_due <= write_bounds_due + 1;
+    if (rst_n && |u_fetch_bound.last_read) fetches_done <= fetches_done + 1;
+    if (rst_n && |u_fetch_bound.overdue) fetch_bounds_reached <= fetch_bounds_reached + 1;
 
     // reset between episodes, and once right after a read is taken
     restart = 0;
@@ -144,6 +305,7 @@ module tb_formal;
       restart = 1;
       episode_clock <= 0;
       ready_mode <= ready_mode_e'($urandom % 4);
+      writes_quiet <= 1'($urandom % 2);
       reset_after_take <= 1'($urandom % 2);
     end else if (reset_after_take && rst_n && u_drop.read_taken && episode_clock > 50) begin
       restart = 1;
@@ -169,11 +331,13 @@ module tb_formal;
         push_data <= u_fifo_order.token_second;
     end
 
-    // words from the packer, each token once per episode
-    stimulus.write_valid <= ($urandom % 5) < 2;
+    // words from the packer, each token once per episode, with pauses that let fetches finish
+    // behind the words already queued
+    stimulus.write_valid <= writes_quiet ? ($urandom % 16) == 0 : ($urandom % 5) < 2;
     word = write_word();
     first_sent = write_first_sent && !restart;
     second_sent = write_second_sent && !restart;
+    bound_sent = write_bound_sent && !restart;
     if (u_write.token_first == u_write.token_second) begin
       // equal tokens break the tracking, so neither is sent
     end else if (!first_sent && !restart && $urandom % 16 == 0) begin
@@ -184,9 +348,17 @@ module tb_formal;
       word = u_write.token_second;
       second_sent = 1;
       stimulus.write_valid <= 1'b1;
+    end else if (!bound_sent && !restart && $urandom % 16 == 0 &&
+                 u_write_bound.token != u_write.token_first &&
+                 u_write_bound.token != u_write.token_second) begin
+      word = u_write_bound.token;
+      bound_sent = 1;
+      stimulus.write_valid <= 1'b1;
     end
+    if (word == u_write_bound.token) bound_sent = 1;
     write_first_sent <= first_sent;
     write_second_sent <= second_sent;
+    write_bound_sent <= bound_sent;
     stimulus.write_address <= word[3:2];
     stimulus.write_data <= word[1:0];
 
@@ -198,6 +370,12 @@ module tb_formal;
       stimulus.fetch_count <= 3'($urandom);
     end
     stimulus.cancel <= {$urandom % 24 == 0, $urandom % 24 == 0};
+
+    // the packer and the decoder are still in reset in the clock after rst_n rises
+    if (!rst_n) begin
+      stimulus.write_valid <= 1'b0;
+      stimulus.fetch_valid <= 1'b0;
+    end
 
     // memory response, with stray rvalid when no read is due
     stimulus.ready <= ready_next();
@@ -218,8 +396,14 @@ module tb_formal;
              write_tokens_left, write_tokens_due);
     $display("overruns %0d, reads delivered %0d, reads dropped %0d", overruns, reads_delivered,
              reads_dropped);
+    $display("write bounds due %0d, fetches done %0d, fetch bounds reached %0d", write_bounds_due,
+             fetches_done, fetch_bounds_reached);
+    $display("cache words %0d, cache reads %0d, stale words %0d, refetches %0d", cache_words,
+             cache_reads, stale_words, refetches);
     if (fifo_tokens_left == 0 || write_tokens_left == 0 || write_tokens_due == 0 || overruns == 0
-        || reads_delivered == 0 || reads_dropped == 0) begin
+        || reads_delivered == 0 || reads_dropped == 0 || write_bounds_due == 0 ||
+        fetches_done == 0 || cache_words == 0 || cache_reads == 0 || stale_words == 0 ||
+        refetches == 0) begin
       $display("FAIL formal-sva: a property was never exercised");
       $finish;
     end

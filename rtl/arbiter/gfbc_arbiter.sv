@@ -303,6 +303,13 @@ module gfbc_arbiter
   FetchClosedAfterReset :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$past(rst_ni) |-> !fetch_ready_o);
 
+  // port kept busy while work waits
+  NoIdleWhileWritesWait :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pending_writes != '0 |-> request_valid_q);
+
+  NoIdleWhileReadsDue :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) |issuable |=> request_valid_q);
+
   // reference of the drop rule, from the port view of each read
   typedef struct packed {
     logic valid;

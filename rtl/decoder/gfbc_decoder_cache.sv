@@ -316,6 +316,32 @@ module gfbc_decoder_cache
   assert property (@(posedge clk_i) disable iff (!rst_ni) fetch_valid_o |-> fetch_o.count != '0);
   read_in_row :
   assert property (@(posedge clk_i) disable iff (!rst_ni) read_i |-> 32'(column_i) < Pitch);
+
+  // one command per row
+  logic [RowBanks-1:0] requested_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      requested_q <= '0;
+    end else begin
+      for (int bank = 0; bank < RowBanks; bank++) begin
+        if (frame_start_i || release_bank[bank]) begin
+          requested_q[bank] <= 1'b0;
+        end else if (load && load_bank == bank[0]) begin
+          requested_q[bank] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  for (genvar bank = 0; bank < RowBanks; bank++) begin : gen_row_checks
+    command_once_per_row :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        load && load_bank == bank[0] |-> !requested_q[bank]);
+    read_of_stored_word :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        read[bank] |-> column_i < SizeWidth'(count_q[bank]));
+  end
   /* verilator lint_on SYNCASYNCNET */
 `endif
 
