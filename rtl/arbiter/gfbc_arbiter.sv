@@ -20,6 +20,15 @@ module gfbc_arbiter
     input  mem_rsp_t                   mem_rsp_i
 );
 
+  // reset stage
+  logic rst_n;
+
+  gfbc_reset_stage u_reset_stage (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .rst_no(rst_n)
+  );
+
   localparam int unsigned FifoDepth = Cfg.write_fifo_depth;
   localparam int unsigned CountWidth = $clog2(FifoDepth + 1);
   localparam int unsigned TrackStages = 2;
@@ -102,7 +111,7 @@ module gfbc_arbiter
       .Depth (FifoDepth)
   ) u_write_fifo (
       .clk_i  (clk_i),
-      .rst_ni (rst_ni),
+      .rst_ni (rst_n),
       .push_i (fifo_push),
       .data_i (write_i),
       .full_o (fifo_full),
@@ -112,8 +121,8 @@ module gfbc_arbiter
       .count_o(fifo_count)
   );
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       overrun_q <= 1'b0;
     end else begin
       overrun_q <= write_valid_i && writes_full;
@@ -133,8 +142,8 @@ module gfbc_arbiter
   assign read_load  = request_free && fifo_empty && !write_valid_i && |issuable;
 
   // command port, closed in reset and in the first clock after it
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       fetch_open_q <= 1'b0;
     end else begin
       fetch_open_q <= 1'b1;
@@ -175,8 +184,8 @@ module gfbc_arbiter
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       slot_q <= '0;
       first_bank_q <= 1'b0;
     end else begin
@@ -185,22 +194,37 @@ module gfbc_arbiter
     end
   end
 
-  // request register
+  // request valid and write
+  // These flops are cleared by rst_ni itself, so the memory sees the request withdrawn in the
+  // clock rst_ni falls, and they load through the reset stage so that they leave reset idle.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       request_valid_q <= 1'b0;
       request_write_q <= 1'b0;
+    end else if (!rst_n) begin
+      request_valid_q <= 1'b0;
+      request_write_q <= 1'b0;
+    end else if (request_free) begin
+      request_valid_q <= fifo_pop || read_load;
+      if (fifo_pop) begin
+        request_write_q <= 1'b1;
+      end else if (read_load) begin
+        request_write_q <= 1'b0;
+      end
+    end
+  end
+
+  // request address and read record
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       request_addr_q <= '0;
       read_bank_q <= 1'b0;
       read_word_q <= '0;
       read_dropped_q <= 1'b0;
     end else if (request_free) begin
-      request_valid_q <= fifo_pop || read_load;
       if (fifo_pop) begin
-        request_write_q <= 1'b1;
-        request_addr_q  <= fifo_head.addr;
+        request_addr_q <= fifo_head.addr;
       end else if (read_load) begin
-        request_write_q <= 1'b0;
         request_addr_q <= slot_q[issue_bank].addr;
         read_bank_q <= issue_bank;
         read_word_q <= slot_q[issue_bank].word;
@@ -235,8 +259,8 @@ module gfbc_arbiter
     track_d[1].dropped = track_q[0].dropped || cancel_i[track_q[0].bank];
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       track_q <= '0;
     end else begin
       track_q <= track_d;
@@ -248,8 +272,8 @@ module gfbc_arbiter
   assign return_live = mem_rsp_i.rvalid && track_q[1].valid && !track_q[1].dropped &&
       !cancel_i[track_q[1].bank];
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       data_valid_q <= 1'b0;
     end else begin
       data_valid_q <= return_live;
@@ -269,46 +293,49 @@ module gfbc_arbiter
 
   // assertions
 `ifndef SYNTHESIS
-  // disable iff samples rst_ni, which verilator takes for a synchronous use of the reset
+  // disable iff samples rst_n, which verilator takes for a synchronous use of the reset
   /* verilator lint_off SYNCASYNCNET */
   RequestHeldUntilTaken :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_n)
     mem_req_o.valid && !mem_rsp_i.ready |=> mem_req_o.valid && $stable(
       mem_req_o
   ));
 
   ReadOnlyBehindWrites :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_n)
     mem_req_o.valid && !mem_req_o.write &&
       !$past(
       mem_req_o.valid && !mem_req_o.write && !mem_rsp_i.ready
   ) |-> fifo_empty);
 
   FifoNeverOverflows :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) fifo_push |-> !fifo_full);
+  assert property (@(posedge clk_i) disable iff (!rst_n) fifo_push |-> !fifo_full);
 
   PendingWithinDepth :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) pending_writes <= count_t'(FifoDepth));
+  assert property (@(posedge clk_i) disable iff (!rst_n) pending_writes <= count_t'(FifoDepth));
 
   ReadDataWithRecord :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) track_q[1].valid |-> mem_rsp_i.rvalid);
+  assert property (@(posedge clk_i) disable iff (!rst_n) track_q[1].valid |-> mem_rsp_i.rvalid);
 
   FetchOnFreeSlot :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_n)
     fetch_accept |-> !slot_q[fetch_i.bank].active || cancel_i[fetch_i.bank]);
 
   NoReadFromCancelledBank :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) read_load |-> !cancel_i[issue_bank]);
+  assert property (@(posedge clk_i) disable iff (!rst_n) read_load |-> !cancel_i[issue_bank]);
+
+  RequestIdleInReset :
+  assert property (@(posedge clk_i) !rst_ni || !rst_n |-> !mem_req_o.valid);
 
   FetchClosedAfterReset :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !$past(rst_ni) |-> !fetch_ready_o);
+  assert property (@(posedge clk_i) disable iff (!rst_n) !$past(rst_n) |-> !fetch_ready_o);
 
   // port kept busy while work waits
   NoIdleWhileWritesWait :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) pending_writes != '0 |-> request_valid_q);
+  assert property (@(posedge clk_i) disable iff (!rst_n) pending_writes != '0 |-> request_valid_q);
 
   NoIdleWhileReadsDue :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) |issuable |=> request_valid_q);
+  assert property (@(posedge clk_i) disable iff (!rst_n) |issuable |=> request_valid_q);
 
   // reference of the drop rule, from the port view of each read
   typedef struct packed {
@@ -347,8 +374,8 @@ module gfbc_arbiter
     drop_stage[TrackStages-1].data = mem_rsp_i.rdata;
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       read_held_q <= 1'b0;
       presented_cancelled_q <= 1'b0;
       drop_stage_q <= '0;
@@ -365,10 +392,10 @@ module gfbc_arbiter
   assign data_expected = drop_stage[TrackStages].valid && !drop_stage[TrackStages].cancelled;
 
   DataOnlyForReadsNotCancelled :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) data_valid_o == data_expected);
+  assert property (@(posedge clk_i) disable iff (!rst_n) data_valid_o == data_expected);
 
   DataTaggedWithItsRead :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_n)
     data_valid_o |-> data_o.bank == drop_stage_q[TrackStages].bank &&
       data_o.word == drop_stage_q[TrackStages].word &&
       data_o.data == drop_stage_q[TrackStages].data);

@@ -319,6 +319,9 @@ module gfbc_decoder
 `ifndef SYNTHESIS
   // disable iff samples rst_n, which verilator takes for a synchronous use of the reset
   /* verilator lint_off SYNCASYNCNET */
+  ScanOutputsIdleInReset :
+  assert property (@(posedge clk_i) !rst_ni || !rst_n |-> !out_de_o && !out_hsync_o && !out_vsync_o);
+
   beat_outside_sync :
   assert property (@(posedge clk_i) disable iff (!rst_n)
       scan_de_i |-> !scan_hsync_i && !scan_vsync_i);
