@@ -101,10 +101,14 @@ them. The names are used in the tables that follow.
      - access rules of every register, W1C and counter reads meeting a VSYNC,
        interrupt masking (cases that select it)
    * - APB
-     - PREADY high in every access phase, no unknown read data, an access in
-       the first clock after every reset
+     - PREADY low in reset, high in every access phase after it, no unknown
+       read data, an access in the first clock after every reset
    * - assertions
      - the concurrent assertions of every unit, on in every build
+
+Reset in these checks is the reset of the block, which lasts one clock longer
+than ``rst_ni`` low. The testbench derives it from ``rst_ni`` and the checkers
+ignore the inputs of that last clock, as the block must.
 
 Test cases
 ----------
@@ -222,6 +226,27 @@ Test cases
      - ``ppc4_i3``
      - reset with every port busy, and an access on every port in the first
        clock after it
+   * - ``reset_one_clock_write_burst``
+     - ``ppc4_i3``
+     - reset for one clock while a write in the middle of a block row is
+       presented and withheld, then a full frame and a windowed one
+   * - ``reset_first_access_read``, ``reset_first_access_write``
+     - ``ppc4_i3``
+     - resets of every kind in one case, each followed by an APB read, or a
+       write that is read back, with its setup phase in the first clock after
+       reset
+   * - ``reset_video_first_clock``
+     - ``ppc4_i3``
+     - input VSYNC and DE beats from the first clock after reset, then a
+       frame committed during it whose DE beats start in the clock after its
+       VSYNC
+   * - ``reset_vsync_in_reset``
+     - ``ppc4_i3``
+     - both VSYNCs in the last clock of reset, which must not start a frame
+   * - ``reset_apb_setup_in_reset``
+     - ``ppc4_i3``
+     - an APB write whose setup phase is in the last clock of reset, which
+       must wait one clock
    * - ``ready_low_across_scan``
      - ``ppc4_i3``
      - ready low for 1,200 clocks across a scan VSYNC and row handovers with
@@ -276,9 +301,13 @@ happened.
      -
    * - Video timing: frame start at the VSYNC rising edge, also in the first
        clock after reset
-     - every case
+     - every case, ``reset_video_first_clock``
      - writes, registers
      - ``vid_vsync_after_reset_c``, ``scan_vsync_after_reset_c``
+   * - Video timing: the DE beats of line 0 from the clock after the VSYNC
+     - ``reset_video_first_clock``
+     - writes
+     -
    * - Video timing: DE gaps inside a line, blanking lines not counted
      - ``random_*``, sweep cases
      - writes
@@ -387,9 +416,20 @@ happened.
      - ``overrun``, ``registers``
      - writes, registers
      - ``fifo_full_c``, ``overrun_c``
+   * - Reset distribution: in reset for one clock after ``rst_ni`` rises, so
+       VSYNC and DE there are ignored and an APB access waits
+     - ``reset_vsync_in_reset``, ``reset_apb_setup_in_reset``, ``scan_reset``
+     - registers, scan timing, APB
+     - ``vid_vsync_in_reset_c``, ``scan_vsync_in_reset_c``,
+       ``apb_setup_in_reset_c``
+   * - Reset distribution: a reset of one clock is complete
+     - ``reset_one_clock_write_burst``, ``reset_after_read``,
+       ``reset_all_ports``
+     - writes, registers
+     - ``reset_write_pending_c``
    * - Resets: input side, encoder and FIFO in mid-traffic
      - ``reset_write_pending``, ``reset_write_pending_window``,
-       ``reset_all_ports``
+       ``reset_one_clock_write_burst``, ``reset_all_ports``
      - writes, requests
      - ``reset_write_pending_c``
    * - Resets: read path and scan side
@@ -397,9 +437,9 @@ happened.
      - reads, scan pixels, scan timing
      - ``reset_read_pending_c``
    * - Resets: no transfer in reset, an access in the first clock after it
-     - every case
+     - every case, ``reset_first_access_read``, ``reset_first_access_write``
      - APB, requests
-     - ``apb_after_reset_c``
+     - ``apb_after_reset_c``, ``apb_write_after_reset_c``
    * - Requests that meet: COMMIT in the clock of a VSYNC
      - ``commit_at_vsync``, ``commit_at_scan_vsync``
      - writes, scan pixels, registers
@@ -529,10 +569,15 @@ the words delivered and taken and the line and beat of each side.
      - an access ends with PSLVERR
    * - ``irq_c``
      - ``irq_o`` rises
-   * - ``apb_after_reset_c``
-     - an APB setup phase in the first clock after reset
+   * - ``apb_after_reset_c``, ``apb_write_after_reset_c``
+     - an APB setup phase, or the setup phase of a write, in the first clock
+       after reset
    * - ``vid_vsync_after_reset_c``, ``scan_vsync_after_reset_c``
      - a VSYNC in the first clock after reset
+   * - ``apb_setup_in_reset_c``
+     - an APB setup phase in the last clock of reset, after ``rst_ni`` rises
+   * - ``vid_vsync_in_reset_c``, ``scan_vsync_in_reset_c``
+     - a VSYNC rising edge in the last clock of reset, after ``rst_ni`` rises
 
 Coverage
 --------
@@ -603,6 +648,10 @@ included). Lines and branches are counted after the exclusions.
      - 97.9
 
 All 56 cover points were hit, and line and branch coverage meet the target.
+The four cover points of the reset release (``apb_write_after_reset_c``,
+``apb_setup_in_reset_c``, ``vid_vsync_in_reset_c`` and
+``scan_vsync_in_reset_c``) and the cases that aim at them were added after
+that run and have not been measured.
 ``commit_both_c`` is hit by the register access checks of ``registers`` as
 well as by the frames committed with both bits. The figures are those of the design
 after the palette engine and the APB read path were pipelined.

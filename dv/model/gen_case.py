@@ -4,6 +4,7 @@
 import argparse
 import json
 import os
+import re
 import sys
 
 import numpy as np
@@ -26,15 +27,32 @@ FRAME_OPTIONS = ("program_line", "reset_after_writes", "scan_reset_line", "in_li
                  "input_run", "commit_at_vsync", "scan_check", "reset_all", "scan_reset_after_reads",
                  "in_stall_line", "in_stall_clocks", "scan_stall_line", "scan_stall_clocks",
                  "stray_win_x0", "stray_win_x1", "commit_at_scan_vsync", "stray_vsync",
-                 "stray_fill", "scan_cut_row")
+                 "stray_fill", "scan_cut_row", "reset_clocks", "reset_at_start", "vsync_in_reset",
+                 "apb_setup_in_reset", "early_start")
 
 # frame options that change the register sequence and need serial mode
 SERIAL_OPTIONS = ("program_line", "reset_after_writes", "scan_reset_line", "input_run",
                   "commit_at_vsync", "reset_all", "scan_reset_after_reads", "in_stall_line",
-                  "scan_stall_line", "commit_at_scan_vsync", "stray_vsync", "scan_cut_row")
+                  "scan_stall_line", "commit_at_scan_vsync", "stray_vsync", "scan_cut_row",
+                  "reset_clocks", "reset_at_start", "vsync_in_reset", "apb_setup_in_reset",
+                  "early_start")
 
 # optional timing values passed to the testbench unchanged
 TIMING_OPTIONS = ("scan_extra_beats", "scan_extra_lines", "watchdog", "scan_lag_clocks")
+
+CASE_FIELDS = ("name", "build", "seed", "memory", "timing", "frames", "checks", "expect", "long",
+               "reset_access")
+MEMORY_FIELDS = ("ready", "init")
+TIMING_FIELDS = tuple(TIMING_DEFAULTS) + TIMING_OPTIONS + ("scan_gaps", "phase")
+FRAME_FIELDS = tuple(FRAME_DEFAULTS) + FRAME_OPTIONS
+CHECKS = ("blocks", "latency_rule", "registers", "commit_phase")
+EXPECT_FIELDS = ("overruns", "underruns", "geometry")
+IMAGE_KINDS = ("solid", "gradient", "noise", "text", "ui", "random", "flat_blocks", "two_level",
+               "low_amplitude", "two_centroids", "blocks", "special", "mosaic")
+
+# testbench limits: frames it holds, and reads a scan cut is placed before the end of its row
+MAX_FRAMES = 64
+CUT_LEAD = 4
 
 
 class CaseError(ValueError):
@@ -42,8 +60,14 @@ class CaseError(ValueError):
 
 
 def load_case(path):
-    with open(path) as handle:
-        case = json.load(handle)
+    try:
+        with open(path) as handle:
+            case = json.load(handle)
+    except OSError as error:
+        raise CaseError("cannot read the case: %s" % error.strerror)
+    except json.JSONDecodeError as error:
+        raise CaseError("not valid JSON at line %d: %s" % (error.lineno, error.msg))
+    check_fields(case)
     case.setdefault("name", os.path.splitext(os.path.basename(path))[0])
     case.setdefault("build", "ppc4_i1")
     case.setdefault("seed", 1)
@@ -64,6 +88,116 @@ def load_case(path):
     return case
 
 
+def count(value, name, low=0, high=None):
+    """A whole number in range, the only kind of value the testbench's plusargs carry."""
+    if isinstance(value, bool):
+        value = int(value)
+    if not isinstance(value, int) or value < low or (high is not None and value > high):
+        limit = "at least %d" % low if high is None else "%d to %d" % (low, high)
+        raise CaseError("%s is %r, it must be a whole number %s" % (name, value, limit))
+    return value
+
+
+def fraction(value, name):
+    if isinstance(value, bool) or not isinstance(value, (int, float)) or not 0 <= value <= 1:
+        raise CaseError("%s is %r, it must be a fraction from 0 to 1" % (name, value))
+
+
+def unknown_field(fields, known, where):
+    unknown = sorted(set(fields) - set(known))
+    if unknown:
+        raise CaseError("unknown field %s in %s" % (unknown[0], where))
+
+
+def check_ready(ready, frames):
+    if ready in ("always", "one_in_eight"):
+        return
+    match = re.fullmatch(r"random_(\d+(\.\d*)?|\.\d+)", ready)
+    if match:
+        fraction(float(match.group(1)), "memory.ready probability")
+        return
+    match = re.fullmatch(r"stall_(\d+)_(\d+)", ready)
+    if match:
+        count(int(match.group(2)), "memory.ready stall length", 1)
+        return
+    match = re.fullmatch(r"stall_scan_(\d+)_(\d+)_(\d+)", ready)
+    if match:
+        count(int(match.group(1)), "memory.ready stall frame", 0, frames - 1)
+        count(int(match.group(3)), "memory.ready stall length", 1)
+        return
+    raise CaseError("unknown memory.ready %s" % ready)
+
+
+def check_fields(case):
+    """Reject fields and values that the registers or the testbench cannot carry."""
+    if not isinstance(case, dict):
+        raise CaseError("the case is not a JSON object")
+    unknown_field(case, CASE_FIELDS, "the case")
+    frames = case.get("frames")
+    if not isinstance(frames, list) or not 1 <= len(frames) <= MAX_FRAMES:
+        raise CaseError("frames must be a list of 1 to %d frames" % MAX_FRAMES)
+    count(case.get("seed", 1), "seed", 1, 0xFFFFFFFF)
+    if case.get("reset_access", "read") not in ("read", "write"):
+        raise CaseError("reset_access is %r, it must be read or write" % case["reset_access"])
+
+    memory = case.get("memory", {})
+    unknown_field(memory, MEMORY_FIELDS, "memory")
+    check_ready(str(memory.get("ready", "always")), len(frames))
+    if memory.get("init", "zero") not in ("zero", "random"):
+        raise CaseError("memory.init is %r, it must be zero or random" % memory["init"])
+
+    timing = case.get("timing", {})
+    unknown_field(timing, TIMING_FIELDS, "timing")
+    for name, low in (("h_blank", 1), ("v_sync", 1), ("v_back", 0), ("v_front", 0),
+                      ("scan_lag_lines", 0), ("scan_extra_beats", 0), ("scan_extra_lines", 0),
+                      ("watchdog", 0), ("scan_lag_clocks", 0)):
+        if name in timing:
+            count(timing[name], "timing." + name, low)
+    for name in ("de_gaps", "scan_gaps"):
+        if name in timing:
+            fraction(timing[name], "timing." + name)
+    if timing.get("mode", "serial") not in ("serial", "coherent"):
+        raise CaseError("timing.mode is %r, it must be serial or coherent" % timing["mode"])
+    if timing.get("phase", "coherent") not in ("coherent", "free"):
+        raise CaseError("timing.phase is %r, it must be coherent or free" % timing["phase"])
+
+    checks = case.get("checks", [])
+    if not isinstance(checks, list) or any(name not in CHECKS for name in checks):
+        raise CaseError("checks must be a list drawn from %s" % ", ".join(CHECKS))
+    expect = case.get("expect", {})
+    unknown_field(expect, EXPECT_FIELDS, "expect")
+    for name, value in expect.items():
+        if value != "counted" or name == "geometry":
+            count(value, "expect." + name, 0, 1 if name == "geometry" else 0xFFFF)
+
+    for k, frame in enumerate(frames):
+        where = "frame %d" % k
+        if not isinstance(frame, dict):
+            raise CaseError("%s is not a JSON object" % where)
+        unknown_field(frame, FRAME_FIELDS, where)
+        for name in ("width", "height"):
+            if name in frame:
+                count(frame[name], "%s %s (FRAME_SIZE holds 12 bits)" % (where, name), 0, 4095)
+        window = frame.get("window", [0, 1023, 0, 1023])
+        if not isinstance(window, list) or len(window) != 4:
+            raise CaseError("%s window must be [X0, X1, Y0, Y1]" % where)
+        for value in window:
+            count(value, "%s window value (WIN_X and WIN_Y hold 10 bits)" % where, 0, 1023)
+        if not re.fullmatch(r"[0-9a-fA-F]{1,6}", str(frame.get("fill", "0"))):
+            raise CaseError("%s fill is %r, it must be up to 6 hex digits" % (where, frame["fill"]))
+        for name in ("in_enable", "scan_enable"):
+            count(frame.get(name, 1), "%s %s" % (where, name), 0, 1)
+        for name in FRAME_OPTIONS:
+            if name in frame:
+                count(frame[name], "%s %s" % (where, name), 0, 0xFFFFFF if name == "stray_fill"
+                      else None)
+        image = frame.get("image", {"kind": "random"})
+        if not isinstance(image, dict) or image.get("kind", "random") not in IMAGE_KINDS:
+            raise CaseError("%s image must name a kind from %s" % (where, ", ".join(IMAGE_KINDS)))
+        if image.get("kind") == "blocks" and "blocks" not in image:
+            raise CaseError("%s image of kind blocks has no blocks" % where)
+
+
 def frame_settings(build, frame):
     return model.register_settings(build, frame["in_enable"], frame["scan_enable"], frame["width"],
                                    frame["height"], frame["window"], int(frame["fill"], 16))
@@ -76,10 +210,51 @@ def initial_memory(build, case):
     return rng.integers(0, 256, (build.pitch * build.rows, model.WORD_BYTES), dtype=np.uint8)
 
 
+def input_lines(build, frame):
+    """Active lines and beats per line that the testbench drives for a frame."""
+    if not input_runs(frame):
+        return 0, 0
+    width, height = model.clamp_size(build, frame["width"], frame["height"])
+    lines = int(frame.get("in_lines", height))
+    beats = int(frame.get("in_beats", -(-width // build.pixels_per_clk)))
+    return (lines, beats) if beats > 0 else (0, 0)
+
+
 def check_sequence(case):
     serial = case["timing"]["mode"] == "serial"
     frames = case["frames"]
+    build = model.BUILDS[case["build"]]
+    ready = case["memory"]["ready"]
     for k, frame in enumerate(frames):
+        lines, _ = input_lines(build, frame)
+        if "program_line" in frame and k > 0:
+            before, _ = input_lines(build, frames[k - 1])
+            if int(frame["program_line"]) >= before or frames[k - 1].get("reset_all"):
+                raise CaseError("frame %d: the registers are written in line %d of frame %d, which "
+                                "sends %d input lines%s" % (k, int(frame["program_line"]), k - 1,
+                                                           before, " and is cut by a reset"
+                                                           if frames[k - 1].get("reset_all") else ""))
+        if "in_stall_line" in frame and int(frame["in_stall_line"]) >= lines:
+            raise CaseError("frame %d: in_stall_line %d, but the frame sends %d input lines"
+                            % (k, int(frame["in_stall_line"]), lines))
+        if "reset_clocks" in frame and ("reset_after_writes" not in frame
+                                        and "scan_reset_line" not in frame
+                                        or int(frame["reset_clocks"]) < 1):
+            raise CaseError("frame %d: reset_clocks is 1 or more and needs reset_after_writes or "
+                            "scan_reset_line" % k)
+        if (frame.get("vsync_in_reset") or frame.get("apb_setup_in_reset")) \
+                and not frame.get("reset_at_start"):
+            raise CaseError("frame %d: vsync_in_reset and apb_setup_in_reset need reset_at_start" % k)
+        if frame.get("reset_at_start"):
+            if frame["commit"] != "none" or not input_runs(frame) or frame.get("reset_all") \
+                    or frame.get("stray_vsync") or "stray_win_x0" in frame:
+                raise CaseError("frame %d: a frame started by a reset needs an input frame, no "
+                                "commit of its own (the reset clears it) and no stray writes" % k)
+            if k + 1 < len(frames) and frames[k + 1].get("commit_at_vsync"):
+                raise CaseError("frame %d: commit_at_vsync meets the accesses after the reset"
+                                % (k + 1))
+        if "scan_cut_row" in frame and ready != "always" and not ready.startswith("stall_scan_"):
+            raise CaseError("frame %d: a scan cut needs ready held" % k)
         if frame["commit"] not in ("now", "linked", "both", "none"):
             raise CaseError("frame %d: unknown commit %s" % (k, frame["commit"]))
         special = [name for name in SERIAL_OPTIONS if name in frame]
@@ -127,7 +302,7 @@ def commit_now(frame):
     return frame["commit"] in ("now", "both")
 
 
-def input_view(build, frame, active):
+def input_view(build, frame, active, k=0):
     """Lines and beats the testbench drives, checked against what the block will read."""
     width, height = model.clamp_size(build, frame["width"], frame["height"])
     lines = int(frame.get("in_lines", height))
@@ -136,8 +311,20 @@ def input_view(build, frame, active):
         read_lines = min(active.height, lines)
         read_columns = min(active.width, beats * build.pixels_per_clk)
         if read_lines > height or read_columns > width:
-            raise CaseError("the block would read pixels outside the frame image")
+            raise CaseError("frame %d: the block would read pixels outside the frame image" % k)
+        # the model encodes written blocks from an image of the active size
+        if width < active.width or height < active.height:
+            rows, partial, _ = model.input_geometry(build, active, lines, beats)
+            if model.window_blocks(active, rows, partial):
+                raise CaseError("frame %d: %s" % (k, smaller_frame(frame, width, height, active)))
     return width, height, lines, beats
+
+
+def smaller_frame(frame, width, height, active):
+    return ("a %dx%d frame%s is smaller than the active input size %dx%d; give it that size and "
+            "shorten it with in_lines or in_beats" % (width, height, " without a commit"
+                                                     if frame["commit"] == "none" else "",
+                                                     active.width, active.height))
 
 
 def run_case(case):
@@ -153,14 +340,23 @@ def run_case(case):
 
     for k, frame in enumerate(frames):
         settings = frame_settings(build, frame)
+        if frame.get("reset_at_start"):
+            control.reset()
+            geometry = False
         if commits_at_start(frame):
             control.commit(settings, commit_now(frame))
 
-        # input frame, whose VSYNC comes before a COMMIT written in the same clock
-        if input_runs(frame):
+        # input frame, whose VSYNC comes before a COMMIT written in the same clock; a VSYNC in the
+        # last clock of reset starts no frame, so the lines after it are ignored
+        if input_runs(frame) and frame.get("vsync_in_reset"):
+            active = model.Settings(in_enable=0)
+            width, height, lines, beats = input_view(build, frame, active, k)
+        elif input_runs(frame):
             control.input_vsync()
+            if frame.get("reset_at_start"):
+                control.scan_vsync()
             active = control.input_active
-            width, height, lines, beats = input_view(build, frame, active)
+            width, height, lines, beats = input_view(build, frame, active, k)
         else:
             active = model.Settings(in_enable=0)
             width, height = model.clamp_size(build, frame["width"], frame["height"])
@@ -234,6 +430,8 @@ def check_timing(case, build):
     """Reject coherent cases whose phase or row 0 lead is outside the specification's rule."""
     timing = case["timing"]
     if timing["mode"] != "coherent":
+        if free_phase(case):
+            raise CaseError("a free-phase case needs timing.mode coherent")
         return
     frames = case["frames"]
     sizes = [model.clamp_size(build, f["width"], f["height"]) for f in frames]
@@ -242,6 +440,10 @@ def check_timing(case, build):
     line_clocks = slots + timing["h_blank"]
     first, last = coherent_lag_range(case, build, height, line_clocks)
     lag = timing["scan_lag_lines"] * line_clocks + int(timing.get("scan_lag_clocks", 0))
+    frame_clocks = (timing["v_sync"] + timing["v_back"] + height + timing["v_front"]) * line_clocks
+    if lag >= frame_clocks:
+        raise CaseError("scan lag of %d clocks is not shorter than a frame of %d clocks"
+                        % (lag, frame_clocks))
     inside = first <= lag <= last
     if free_phase(case) and inside:
         raise CaseError("free-phase scan lag of %d clocks inside the coherent range %d to %d"
@@ -294,6 +496,8 @@ def case_args(case, build, records, init):
     if free_phase(case):
         args.append("+free_phase=1")
     args += ["+check_%s=1" % name for name in case.get("checks", [])]
+    if "reset_access" in case:
+        args.append("+reset_access=%s" % case["reset_access"])
     for k, (frame, record) in enumerate(zip(case["frames"], records)):
         settings = record["settings"]
         args += [
@@ -312,10 +516,60 @@ def case_args(case, build, records, init):
     return args
 
 
-def write_case(case, outdir):
+def check_runs(case, build, records):
+    """Reject cases that the testbench cannot run to the end, from the modelled settings."""
+    timing = case["timing"]
+    coherent = timing["mode"] == "coherent"
+    checks = case.get("checks", [])
+    ready = case["memory"]["ready"]
+    if (free_phase(case) or ready.startswith("stall_scan_")) and "blocks" not in checks:
+        raise CaseError("a free-phase case or a stall across a scan VSYNC needs the blocks check")
+    if ready.startswith("stall_scan_") and not coherent:
+        raise CaseError("a stall across a scan VSYNC needs timing.mode coherent")
+    extra_lines = int(timing.get("scan_extra_lines", 0 if coherent else 1))
+    gaps = round(100 * float(timing["de_gaps"]))
+    slots, tallest = 0, 0
+    for frame in case["frames"]:
+        width, height = model.clamp_size(build, frame["width"], frame["height"])
+        beats = int(frame.get("in_beats", -(-width // build.pixels_per_clk)))
+        slots = max(slots, beats + -(-beats * gaps // 100))
+        tallest = max(tallest, int(frame.get("in_lines", height)))
+    for k, (frame, record) in enumerate(zip(case["frames"], records)):
+        scan = record["scan_settings"]
+        active = record["input"]
+        width, height = model.clamp_size(build, frame["width"], frame["height"])
+        if input_runs(frame) and active.in_enable and "in_lines" not in frame \
+                and "in_beats" not in frame and (width < active.width or height < active.height):
+            raise CaseError("frame %d: %s" % (k, smaller_frame(frame, width, height, active)))
+        scan_lines = scan.height + extra_lines
+        for name in ("scan_reset_line", "scan_stall_line"):
+            if name in frame and int(frame[name]) >= scan_lines:
+                raise CaseError("frame %d: %s %d, but its scan frame has %d lines"
+                                % (k, name, int(frame[name]), scan_lines))
+        reads = -(-scan.width // 8) * -(-scan.height // 2) if scan.scan_enable else 0
+        if "scan_reset_after_reads" in frame and int(frame["scan_reset_after_reads"]) >= reads:
+            raise CaseError("frame %d: reset after read %d, but its scan frame makes %d reads"
+                            % (k, int(frame["scan_reset_after_reads"]), reads))
+        if "scan_cut_row" in frame and (not scan.scan_enable or -(-scan.width // 8) <= CUT_LEAD
+                                        or int(frame["scan_cut_row"]) >= -(-scan.height // 2)):
+            raise CaseError("frame %d: a scan cut needs the scan enabled, more than %d words a row "
+                            "and row %d in the frame" % (k, CUT_LEAD, int(frame["scan_cut_row"])))
+        if coherent and not frame.get("scan_check", 1) and "blocks" not in checks:
+            raise CaseError("frame %d: a coherent frame without its scan check needs the blocks "
+                            "check" % k)
+        if coherent and (-(-scan.width // build.pixels_per_clk) > slots or scan.height > tallest):
+            raise CaseError("frame %d: a %dx%d scan frame does not fit the coherent timing of the "
+                            "input frames" % (k, scan.width, scan.height))
+
+
+def write_case(case, outdir, runnable=False):
+    """Expected files of a case, refused first when runnable asks for a case the testbench can
+    run to the end."""
     build = model.BUILDS[case["build"]]
     check_timing(case, build)
     init, records, flags = run_case(case)
+    if runnable:
+        check_runs(case, build, records)
     os.makedirs(outdir, exist_ok=True)
 
     # a count that only the run can tell is checked against what the testbench observes
@@ -358,19 +612,25 @@ def main():
     parser.add_argument("--all", metavar="ROOT", help="expand every case into ROOT/<case>")
     options = parser.parse_args()
 
-    if options.list:
-        for path in case_paths():
-            case = load_case(path)
-            print(case["name"], case["build"])
-        return 0
-    if options.all:
-        for path in case_paths():
-            case = load_case(path)
-            write_case(case, os.path.join(options.all, case["name"]))
-        return 0
-    if not options.case or not options.outdir:
-        parser.error("a case and an output folder are needed")
-    write_case(load_case(options.case), options.outdir)
+    # a case that cannot run is refused with one line, not a traceback or a watchdog
+    path = options.case
+    try:
+        if options.list:
+            for path in case_paths():
+                case = load_case(path)
+                print(case["name"], case["build"])
+            return 0
+        if options.all:
+            for path in case_paths():
+                case = load_case(path)
+                write_case(case, os.path.join(options.all, case["name"]), runnable=True)
+            return 0
+        if not options.case or not options.outdir:
+            parser.error("a case and an output folder are needed")
+        write_case(load_case(options.case), options.outdir, runnable=True)
+    except CaseError as error:
+        print("%s: refused: %s" % (path, error), file=sys.stderr)
+        return 2
     return 0
 
 

@@ -21,10 +21,12 @@ module tb_apb_master
   // would drop the setup phase of a transfer that follows another, so the bus idles at negedge.
   always @(negedge clk_i) if (!busy) req_o <= '0;
 
-  // setup phase, then an access phase that must complete without wait states
+  // Setup phase, then an access phase that must complete after exactly wait_states clocks with
+  // PREADY low. Only a transfer whose setup phase is in reset expects a wait state.
   task automatic transfer(bit write, logic [ApbAddrWidth-1:0] address,
                           logic [ApbDataWidth-1:0] write_data,
-                          output logic [ApbDataWidth-1:0] read_data, output logic error);
+                          output logic [ApbDataWidth-1:0] read_data, output logic error,
+                          input int unsigned wait_states = 0);
     apb_req_t request;
     busy = 1;
     request = '0;
@@ -34,8 +36,21 @@ module tb_apb_master
     request.pwdata = write ? write_data : '0;
     req_o <= request;
     @(posedge clk_i);
+    if (wait_states != 0 && rst_ni)
+      fail($sformatf("apb setup phase to %03h was meant to be in reset", address));
     request.penable = 1'b1;
     req_o <= request;
+    for (int unsigned clock = 0; clock < wait_states; clock++) begin
+      @(posedge clk_i);
+      if (rsp_i.pready !== 1'b0)
+        fail($sformatf(
+             "apb access to %03h with its setup phase in reset: pready %b in access clock %0d, expected %0d wait states",
+             address,
+             rsp_i.pready,
+             clock,
+             wait_states
+             ));
+    end
     @(posedge clk_i);
     if (!rst_ni) fail($sformatf("apb access to %03h during reset", address));
     if (rsp_i.pready !== 1'b1)
@@ -68,10 +83,10 @@ module tb_apb_master
   endtask
 
   task automatic write(logic [ApbAddrWidth-1:0] address, logic [ApbDataWidth-1:0] data,
-                       bit expect_error = 0);
+                       bit expect_error = 0, int unsigned wait_states = 0);
     logic [ApbDataWidth-1:0] unused;
     logic error;
-    transfer(1'b1, address, data, unused, error);
+    transfer(1'b1, address, data, unused, error, wait_states);
     if (error !== expect_error)
       fail($sformatf("apb write %03h: pslverr %b, expected %b", address, error, expect_error));
   endtask

@@ -446,11 +446,11 @@ module tb_control_tests
     $display("write latency checked again from input frame %0d", video_frames);
   endtask
 
-  // reset for one clock right after read "count" of the scan frame is taken, with a scan VSYNC
-  // and an APB setup phase in the first clock after it
+  // Reset for one clock right after read "count" of the scan frame is taken. The read data returns
+  // in the last clock of reset, and the first clock after it has a scan VSYNC, an APB setup phase
+  // and read data with no read taken.
   task automatic reset_after_read(int unsigned frame, int unsigned count);
     int unsigned reads;
-    logic [ApbDataWidth-1:0] data;
     reads = 0;
     while (reads < count) begin
       clocks(1);
@@ -464,18 +464,29 @@ module tb_control_tests
     tb_gfbc.rst_n <= 1'b0;
     tb_gfbc.u_scan.stop = 1;
     clocks(1);
-    tb_gfbc.rst_n <= 1'b1;
-    tb_gfbc.control_reset();
+    tb_gfbc.u_memory.stray_cycle = cycle + 1 + ResetLag;
+    release_with_read_data();
     wait (!tb_gfbc.u_scan.busy);
     tb_gfbc.u_scan.stop = 0;
     fork
       tb_gfbc.u_scan.vsync_pulse();
-      tb_gfbc.u_apb.read(RegId, data);
+      tb_gfbc.access_after_reset(RegId, BlockId);
+      stray_read_data();
     join
     tb_gfbc.control_scan_vsync();
-    if (data !== BlockId) fail($sformatf("ID read %08h in the first clock after reset", data));
     tb_gfbc.u_apb.read_check(RegScanFrames, 32'h1);
     tb_gfbc.u_apb.read_check(RegStatus, 32'h1 << StatusScanFrame);
+  endtask
+
+  // the data of the read taken in the clock before the reset returns in the last clock of reset
+  task automatic release_with_read_data();
+    tb_gfbc.release_reset();
+    if (tb_gfbc.mem_rsp.rvalid !== 1'b1) fail("no read data in the last clock of reset");
+  endtask
+
+  task automatic stray_read_data();
+    clocks(1);
+    if (tb_gfbc.mem_rsp.rvalid !== 1'b1) fail("no read data in the first clock after the reset");
   endtask
 
   // The next scan VSYNC rises in the clock in which the last read of the row is taken, so two
@@ -557,7 +568,6 @@ module tb_control_tests
   task automatic arrange_reset(int unsigned frame);
     longint unsigned deadline;
     longint unsigned pulse;
-    logic [ApbDataWidth-1:0] data;
     bit presented_read;
     deadline = cycle + 4 * longint'(line_clocks(tb_gfbc.input_timing(frame))) *
         longint'(frame_lines(tb_gfbc.input_timing(frame)));
@@ -605,29 +615,24 @@ module tb_control_tests
         tb_gfbc.u_scan.stop = 1;
         tb_gfbc.u_memory.force_low = 0;
         clocks(1);
-        tb_gfbc.rst_n <= 1'b1;
+        tb_gfbc.u_memory.stray_cycle = cycle + 1 + ResetLag;
       end
     join
-    tb_gfbc.control_reset();
     tb_gfbc.u_writes.abandon(frame);
+    release_with_read_data();
     wait (!tb_gfbc.u_video.busy && !tb_gfbc.u_scan.busy);
     tb_gfbc.u_video.stop = 0;
     tb_gfbc.u_scan.stop  = 0;
 
-    // first clock after reset: APB setup phase, both VSYNCs, and the read data arriving
+    // first clock after reset: APB setup phase, both VSYNCs, and read data with no read taken
     fork
       tb_gfbc.u_video.vsync_pulse();
       tb_gfbc.u_scan.vsync_pulse();
-      tb_gfbc.u_apb.read(RegFill, data);
-      begin
-        clocks(1);
-        if (tb_gfbc.mem_rsp.rvalid !== 1'b1)
-          fail("no read data in the first clock after the reset");
-      end
+      tb_gfbc.access_after_reset(RegFill, 32'h0);
+      stray_read_data();
     join
     tb_gfbc.control_input_vsync();
     tb_gfbc.control_scan_vsync();
-    if (data !== 32'h0) fail($sformatf("FILL %08h after a write cut by reset", data));
     tb_gfbc.u_apb.read_check(RegInputFrames, 32'h1);
     tb_gfbc.u_apb.read_check(RegScanFrames, 32'h1);
     tb_gfbc.u_apb.read_check(RegUnderruns, 32'h0);

@@ -2,6 +2,7 @@
 /* verilator lint_off UNUSEDSIGNAL */
 module tb_cover
   import gfbc_pkg::*;
+  import tb_pkg::ResetLag;
 #(
     parameter gfbc_cfg_t Cfg = GfbcCfgDefault
 ) (
@@ -244,16 +245,18 @@ module tb_cover
   assign settings_write = apb_write && apb_offset inside {RegCtrl, RegFrameSize, RegWindowX,
       RegWindowY, RegFill};
 
-  // first clock after reset
-  logic reset_seen;
+  // clocks in reset after rst_ni rises, and the first clock after reset
+  logic [ResetLag:0] release_history;
+  logic reset_lag;
   logic reset_ended;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) reset_seen <= 1'b0;
-    else reset_seen <= 1'b1;
+    if (!rst_ni) release_history <= '0;
+    else release_history <= {release_history[ResetLag-1:0], 1'b1};
   end
 
-  assign reset_ended = rst_ni && !reset_seen;
+  assign reset_lag   = rst_ni && !release_history[ResetLag-1];
+  assign reset_ended = release_history[ResetLag-1] && !release_history[ResetLag];
 
   // the covers only observe, so reset only mutes them
   /* verilator lint_off SYNCASYNCNET */
@@ -421,10 +424,21 @@ module tb_cover
   // first clock after reset
   apb_after_reset_c :
   cover property (@(posedge clk_i) reset_ended && apb_req_i.psel && !apb_req_i.penable);
+  apb_write_after_reset_c :
+  cover property (@(posedge clk_i)
+      reset_ended && apb_req_i.psel && !apb_req_i.penable && apb_req_i.pwrite);
   vid_vsync_after_reset_c :
   cover property (@(posedge clk_i) reset_ended && vid_vsync_i);
   scan_vsync_after_reset_c :
   cover property (@(posedge clk_i) reset_ended && scan_vsync_i);
+
+  // last clock of reset, after rst_ni has risen
+  apb_setup_in_reset_c :
+  cover property (@(posedge clk_i) reset_lag && apb_req_i.psel && !apb_req_i.penable);
+  vid_vsync_in_reset_c :
+  cover property (@(posedge clk_i) reset_lag && vid_vsync_i && !vid_vsync_q);
+  scan_vsync_in_reset_c :
+  cover property (@(posedge clk_i) reset_lag && scan_vsync_i && !scan_vsync_q);
 
   /* verilator lint_on SYNCASYNCNET */
 

@@ -49,6 +49,9 @@ module tb_frame_memory
   bit              force_low = 0;
   longint unsigned pulse_cycle = 0;
 
+  // rvalid with no read taken, in the clock numbered stray_cycle
+  longint unsigned stray_cycle = 0;
+
   longint unsigned writes_taken = 0;
   longint unsigned reads_taken = 0;
   longint unsigned clocks_withheld = 0;
@@ -163,6 +166,7 @@ module tb_frame_memory
     // read data two clocks after the take
     response.rvalid = read_taken;
     response.rdata  = read_taken ? read_data : word_t'({4{next_random(random_state)}});
+    if (cycle + 1 == stray_cycle) response.rvalid = 1'b1;
     read_taken <= taken && !req_i.write;
     if (taken && !req_i.write) read_data <= memory[req_i.addr];
 

@@ -18,6 +18,7 @@ module tb_gfbc
   };
   localparam int unsigned Words = row_pitch(Cfg) * block_rows(Cfg);
   localparam int unsigned MaxFrames = 64;
+  localparam logic [ApbDataWidth-1:0] AccessPattern = 32'hfd55_feaa;
 
   // clock and reset
   logic clk = 1'b0;
@@ -26,6 +27,17 @@ module tb_gfbc
   always #6.25 clk = ~clk;
 
   always @(posedge clk) cycle <= cycle + 1;
+
+  // the block leaves reset ResetLag clocks after rst_ni rises, and the models and checkers with it
+  logic [ResetLag-1:0] reset_release = '1;
+  logic                block_rst_n;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) reset_release <= '0;
+    else reset_release <= ResetLag'({reset_release, 1'b1});
+  end
+
+  assign block_rst_n = reset_release[ResetLag-1];
 
   // ports
   logic                    vid_de;
@@ -93,7 +105,7 @@ module tb_gfbc
 
   tb_apb_master u_apb (
       .clk_i (clk),
-      .rst_ni(rst_n),
+      .rst_ni(block_rst_n),
       .req_o (apb_req),
       .rsp_i (apb_rsp)
   );
@@ -102,7 +114,7 @@ module tb_gfbc
       .Words(Words)
   ) u_memory (
       .clk_i (clk),
-      .rst_ni(rst_n),
+      .rst_ni(block_rst_n),
       .req_i (mem_req),
       .rsp_o (mem_rsp)
   );
@@ -111,7 +123,7 @@ module tb_gfbc
       .Cfg(Cfg)
   ) u_writes (
       .clk_i      (clk),
-      .rst_ni     (rst_n),
+      .rst_ni     (block_rst_n),
       .vid_de_i   (vid_de),
       .vid_hsync_i(vid_hsync),
       .vid_vsync_i(vid_vsync),
@@ -123,7 +135,7 @@ module tb_gfbc
       .Cfg(Cfg)
   ) u_scan_checker (
       .clk_i       (clk),
-      .rst_ni      (rst_n),
+      .rst_ni      (block_rst_n),
       .scan_de_i   (scan_de),
       .scan_hsync_i(scan_hsync),
       .scan_vsync_i(scan_vsync),
@@ -140,7 +152,7 @@ module tb_gfbc
       .Cfg(Cfg)
   ) u_block_checker (
       .clk_i       (clk),
-      .rst_ni      (rst_n),
+      .rst_ni      (block_rst_n),
       .vid_de_i    (vid_de),
       .vid_hsync_i (vid_hsync),
       .vid_vsync_i (vid_vsync),
@@ -175,6 +187,7 @@ module tb_gfbc
   int unsigned     scan_extra_lines = 1;
   int unsigned     mem_init = 0;
   longint unsigned watchdog = 0;
+  string           reset_access = "read";
 
   settings_t       frame_settings         [MaxFrames];
   string           frame_commit           [MaxFrames];
@@ -198,6 +211,11 @@ module tb_gfbc
   int unsigned     frame_stray_vsync      [MaxFrames];
   int unsigned     frame_stray_fill       [MaxFrames];
   int              frame_scan_cut_row     [MaxFrames];
+  int unsigned     frame_reset_clocks     [MaxFrames];
+  int unsigned     frame_reset_start      [MaxFrames];
+  bit              frame_vsync_in_reset   [MaxFrames];
+  bit              frame_apb_in_reset     [MaxFrames];
+  bit              frame_early_start      [MaxFrames];
 
   // register model of the pending, committed, staging and active copies
   settings_t       reset_settings;
@@ -260,6 +278,7 @@ module tb_gfbc
     scan_extra_lines = plusarg_int("scan_extra_lines", (mode == "serial") ? 1 : 0);
     mem_init = plusarg_int("mem_init", 0);
     watchdog = longint'(plusarg_int("watchdog", 0));
+    reset_access = plusarg_string("reset_access", "read");
 
     if (plusarg_given(
             "max_width"
@@ -282,6 +301,8 @@ module tb_gfbc
     if (h_blank < 1) fail("h_blank must be at least 1");
     if (v_sync < 1) fail("v_sync must be at least 1");
     if (de_gaps_pct > 100 || scan_gaps_pct > 100) fail("gap percentage above 100");
+    if (reset_access != "read" && reset_access != "write")
+      fail($sformatf("unknown reset_access %s", reset_access));
 
     for (int unsigned frame = 0; frame < frames; frame++) begin
       string commit;
@@ -327,6 +348,12 @@ module tb_gfbc
       frame_stray_vsync[frame] = plusarg_int({prefix, "stray_vsync"}, 0);
       frame_stray_fill[frame] = plusarg_int({prefix, "stray_fill"}, 0) & 32'hff_ffff;
       frame_scan_cut_row[frame] = $value$plusargs({prefix, "scan_cut_row=%d"}, line) ? line : -1;
+      frame_reset_clocks[frame] = plusarg_int({prefix, "reset_clocks"}, 3);
+      frame_reset_start[frame] = plusarg_int({prefix, "reset_at_start"}, 0);
+      frame_vsync_in_reset[frame] = plusarg_int({prefix, "vsync_in_reset"}, 0) != 0;
+      frame_apb_in_reset[frame] = plusarg_int({prefix, "apb_setup_in_reset"}, 0) != 0;
+      frame_early_start[frame] = plusarg_int({prefix, "early_start"}, 0) != 0 ||
+          frame_reset_start[frame] > 0;
       frame_in_lines[frame] = plusarg_int({prefix, "in_lines"}, frame_settings[frame].height);
       frame_in_beats[frame] =
           plusarg_int({prefix, "in_beats"}, div_up(frame_settings[frame].width, PPC));
@@ -337,7 +364,7 @@ module tb_gfbc
            frame_commit_at_vsync[frame] || !frame_input_run[frame] ||
            frame_in_stall_line[frame] >= 0 || frame_scan_stall_line[frame] >= 0 ||
            frame_commit_at_scan[frame] || frame_stray_vsync[frame] != 0 ||
-           frame_scan_cut_row[frame] >= 0) &&
+           frame_scan_cut_row[frame] >= 0 || frame_early_start[frame]) &&
           mode != "serial")
         fail($sformatf("frame %0d: resets, stalls and commit timing need serial mode", frame));
       if (frame_commit_at_vsync[frame] && (frame == 0 || !frame_input_run[frame-1] ||
@@ -348,7 +375,20 @@ module tb_gfbc
         fail($sformatf("frame %0d: commit_at_scan_vsync needs a commit and a frame before", frame));
       if (frame_stray_vsync[frame] > 2 || frame_stray_vsync[frame] != 0 && !frame_input_run[frame])
         fail($sformatf("frame %0d: stray_vsync is 0, 1 or 2 and needs an input frame", frame));
+      if (frame_reset_clocks[frame] == 0) fail($sformatf("frame %0d: reset_clocks is 0", frame));
+      if ((frame_vsync_in_reset[frame] || frame_apb_in_reset[frame]) && frame_reset_start[frame] == 0)
+        fail($sformatf("frame %0d: vsync_in_reset and apb_setup_in_reset need reset_at_start", frame
+             ));
+      if (frame_reset_start[frame] > 0 && (commit != "none" || !frame_input_run[frame] ||
+                                           frame_stray_vsync[frame] != 0 || frame_reset_all[frame]))
+        fail($sformatf(
+             "frame %0d: reset_at_start needs an input frame, no commit and no stray writes", frame
+             ));
     end
+    for (int unsigned frame = 1; frame < frames; frame++)
+    if (frame_reset_start[frame-1] > 0 && frame_commit_at_vsync[frame])
+      fail($sformatf("frame %0d: commit_at_vsync meets the reset before frame %0d", frame, frame - 1
+           ));
     scan_stall = ready_mode.substr(0, 10) == "stall_scan_";
     if (scan_stall && (mode != "coherent" || !$test$plusargs("check_blocks=1")))
       fail("a stall across a scan VSYNC needs coherent mode and the block checker");
@@ -500,19 +540,38 @@ module tb_gfbc
     u_apb.read_check(RegOverruns, 32'h0);
   endtask
 
+  // returns at the edge that ends the last clock in reset, so that the caller drives the first
+  // clock after it
   task automatic apply_reset(int unsigned clocks);
     rst_n <= 1'b0;
     repeat (clocks) @(posedge clk);
-    rst_n <= 1'b1;
-    control_reset();
+    release_reset();
   endtask
 
-  // the setup phase of this read is in the first clock after reset
-  task automatic reset_in_traffic(string reason);
+  task automatic release_reset();
+    rst_n <= 1'b1;
+    control_reset();
+    repeat (ResetLag) @(posedge clk);
+    $display("block out of reset from cycle %0d", cycle + 1);
+  endtask
+
+  // The setup phase of the first access is in the first clock after reset. A write goes to WIN_Y,
+  // which is read back and restored, so that the registers the caller checks keep their values.
+  task automatic access_after_reset(logic [ApbAddrWidth-1:0] address,
+                                    logic [ApbDataWidth-1:0] expected);
+    if (reset_access == "write") begin
+      u_apb.write(RegWindowY, AccessPattern);
+      u_apb.read_check(RegWindowY, AccessPattern & 32'h03ff_03ff);
+      u_apb.write(RegWindowY, 32'h03ff_0000);
+    end
+    u_apb.read_check(address, expected);
+  endtask
+
+  task automatic reset_in_traffic(string reason, int unsigned clocks);
     stage = reason;
     @(posedge clk);
-    apply_reset(3);
-    u_apb.read_check(RegId, BlockId);
+    apply_reset(clocks);
+    access_after_reset(RegId, BlockId);
     u_apb.read_check(RegCtrl, 32'h0);
     u_apb.read_check(RegStatus, 32'h0);
   endtask
@@ -531,7 +590,8 @@ module tb_gfbc
     repeat (2) @(posedge clk);
     if (u_memory.writes_taken != taken) fail("write taken while ready was withheld");
     u_writes.abandon(frame);
-    reset_in_traffic($sformatf("reset with a write of frame %0d pending", frame));
+    reset_in_traffic($sformatf("reset with a write of frame %0d pending", frame),
+                     frame_reset_clocks[frame]);
     u_memory.hold_enable = 0;
 
     // the scan frame still needs the settings, and no input VSYNC comes to carry a link
@@ -540,7 +600,39 @@ module tb_gfbc
 
   task automatic reset_in_scan(int unsigned frame, int unsigned line);
     while (!(u_scan.busy && u_scan.active_line == line && scan_de)) @(posedge clk);
-    reset_in_traffic($sformatf("reset in line %0d of scan frame %0d", line, frame));
+    reset_in_traffic($sformatf("reset in line %0d of scan frame %0d", line, frame),
+                     frame_reset_clocks[frame]);
+  endtask
+
+  // Reset with the block idle. The task returns at the start of the last clock in reset, in which
+  // the VSYNCs of the frame rise when they are to be ignored.
+  task automatic reset_before_frame(int unsigned frame);
+    stage = $sformatf("reset before frame %0d", frame);
+    rst_n <= 1'b0;
+    repeat (frame_reset_start[frame]) @(posedge clk);
+    rst_n <= 1'b1;
+    control_reset();
+    repeat (ResetLag - 1) @(posedge clk);
+    $display(
+        "reset of %0d clocks before frame %0d, block out of reset from cycle %0d, VSYNCs %s",
+        frame_reset_start[frame], frame, cycle + 2,
+        frame_vsync_in_reset[frame] ? "in the last clock of reset" : "in the first clock after it");
+  endtask
+
+  // first access and frame counters after the reset before a frame
+  task automatic access_after_frame_reset(int unsigned frame);
+    if (frame_apb_in_reset[frame]) begin
+      u_apb.write(RegWindowY, AccessPattern, 0, 1);
+      u_apb.read_check(RegWindowY, AccessPattern & 32'h03ff_03ff);
+      u_apb.write(RegWindowY, 32'h03ff_0000);
+      $display(
+          "write with its setup phase in the last clock of reset completed after one wait state");
+    end else begin
+      @(posedge clk);
+      access_after_reset(RegId, BlockId);
+    end
+    u_apb.read_check(RegInputFrames, input_vsyncs);
+    u_apb.read_check(RegScanFrames, scan_vsyncs);
   endtask
 
   // frame timing
@@ -584,12 +676,14 @@ module tb_gfbc
   endfunction
 
   // expected files of one frame
-  task automatic start_input_frame(int unsigned frame);
+  task automatic start_input_frame(int unsigned frame, bit counted = 1);
     string path;
     int fd;
     settings_t settings;
-    control_input_vsync();
-    settings = input_active;
+    if (counted) begin
+      control_input_vsync();
+      settings = input_active;
+    end else settings = reset_settings;
     u_writes.next_frame(settings);
     u_block_checker.next_input_frame(settings);
 
@@ -651,15 +745,24 @@ module tb_gfbc
         continue;
       end
 
+      if (frame_reset_start[frame] > 0) reset_before_frame(frame);
+
       stage  = $sformatf("input frame %0d", frame);
       timing = input_timing(frame);
-      if (frame_input_run[frame]) start_input_frame(frame);
+      if (frame_input_run[frame]) start_input_frame(frame, !frame_vsync_in_reset[frame]);
       else $display("input frame %0d not sent, the video is stopped", frame);
+      if (frame_reset_start[frame] > 0 && !frame_vsync_in_reset[frame]) control_scan_vsync();
       fork
         if (frame_input_run[frame]) begin
           if (commit_next || write_at_vsyncs) u_video.idle(1);
-          u_video.run_frame(timing);
+          if (frame_reset_start[frame] > 0 && !frame_vsync_in_reset[frame]) u_video.idle(1);
+          if (frame_early_start[frame]) u_video.run_frame_early(timing);
+          else u_video.run_frame(timing);
           u_writes.input_done(frame);
+        end
+        if (frame_reset_start[frame] > 0) begin
+          if (!frame_vsync_in_reset[frame]) u_scan.idle(1);
+          u_scan.vsync_pulse();
         end
         if (write_at_vsyncs) write_at_vsync(frame, 0);
         if (commit_next) begin
@@ -669,9 +772,12 @@ module tb_gfbc
         end
         if (frame_in_stall_line[frame] >= 0)
           u_control.stall_input(frame_in_stall_line[frame], frame_in_stall_clocks[frame]);
-        if (frame + 1 < frames && frame_program_line[frame+1] >= 0) begin
-          while (!program_line_reached(frame_program_line[frame+1])) @(posedge clk);
-          program_frame(frame + 1);
+        begin
+          if (frame_reset_start[frame] > 0) access_after_frame_reset(frame);
+          if (frame + 1 < frames && frame_program_line[frame+1] >= 0) begin
+            while (!program_line_reached(frame_program_line[frame+1])) @(posedge clk);
+            program_frame(frame + 1);
+          end
         end
         if (frame_reset_writes[frame] >= 0)
           reset_with_write_pending(frame, frame_reset_writes[frame]);
@@ -953,8 +1059,9 @@ module tb_gfbc
 
   // no unknowns and no interrupt while it is not enabled
   always @(posedge clk) begin
-    if (!rst_n && apb_rsp.pready !== 1'b0) fail("apb pready not low in reset");
-    if (rst_n && cycle > 2) begin
+    if (!block_rst_n && apb_rsp.pready !== 1'b0)
+      fail($sformatf("apb pready not low in reset (rst_ni %b)", rst_n));
+    if (block_rst_n && cycle > 2) begin
       if ($isunknown(mem_req.valid)) fail("mem_req_o.valid unknown");
       if ($isunknown(apb_rsp.pready)) fail("apb pready unknown");
       if ($isunknown(irq)) fail("irq_o unknown");
@@ -1003,6 +1110,7 @@ module tb_gfbc
     join_none
     control_input_vsync();
     control_scan_vsync();
+    access_after_reset(RegId, BlockId);
     check_reset_registers();
     if ($value$plusargs("header_regs=%s", header_path)) u_control.header_registers(header_path);
     if ($test$plusargs("check_registers=1")) u_control.registers_at_start();

@@ -2,6 +2,9 @@ package tb_pkg;
 
   import gfbc_pkg::*;
 
+  // clocks in which the block is still in reset after rst_ni rises
+  localparam int unsigned ResetLag = 1;
+
   string case_name = "unnamed";
   string stage = "start";
   longint unsigned cycle = 0;

@@ -90,11 +90,14 @@ module tb_sync_source
   endtask
 
   // HSYNC leads every line and is followed by the rest of the horizontal blanking
-  task automatic run_line(frame_timing_t timing, bit vsync, bit active, int unsigned line);
+  task automatic run_line(frame_timing_t timing, bit vsync, bit active, int unsigned line,
+                          bit blanking = 1);
     int unsigned sync_clocks;
     int unsigned gaps_left;
     sync_clocks = (timing.h_blank >= 4) ? 2 : 1;
-    for (int unsigned clock = 0; clock < timing.h_blank; clock++) blank(clock < sync_clocks, vsync);
+    if (blanking)
+      for (int unsigned clock = 0; clock < timing.h_blank; clock++)
+        blank(clock < sync_clocks, vsync);
 
     if (!active) begin
       repeat (timing.slots) blank(1'b0, vsync);
@@ -127,6 +130,22 @@ module tb_sync_source
       run_line(timing, line < timing.v_sync,
                line >= first_active && line < first_active + timing.active_lines,
                line - first_active);
+    de_o <= 1'b0;
+    hsync_o <= 1'b0;
+    vsync_o <= 1'b0;
+    beats_left = 0;
+    busy = 0;
+  endtask
+
+  // VSYNC for one clock and line 0 from the next clock, the earliest the timing rules allow
+  task automatic run_frame_early(frame_timing_t timing);
+    busy = 1;
+    frames_started++;
+    blank(1'b0, 1'b1);
+    for (int unsigned line = 0; line < timing.active_lines && !stop; line++)
+      run_line(timing, 1'b0, 1'b1, line, line != 0);
+    for (int unsigned line = 0; line < timing.v_front && !stop; line++)
+      run_line(timing, 1'b0, 1'b0, 0);
     de_o <= 1'b0;
     hsync_o <= 1'b0;
     vsync_o <= 1'b0;
