@@ -5,7 +5,9 @@ The architecture was reviewed before design work by reading the requirements
 and the plan alone and working concrete cases through it. Each row gives a
 case that failed on the plan, its severity, the change made, and the test or
 run that now covers it. A row whose test has not been written yet says so.
-DR-12 was found later, by a test case, and is entered the same way.
+DR-12 was found later, by a test case, and is entered the same way. DR-13
+and DR-14 come from the same kind of review of the reset distribution, given
+the requirements and the reset section of the specification alone.
 
 .. list-table::
    :header-rows: 1
@@ -119,3 +121,30 @@ DR-12 was found later, by a test case, and is entered the same way.
        after the first active line plus the write latency bound and twice the
        write FIFO depth.
      - Case coherent_short_lines (make test).
+   * - DR-13
+     - An APB access phase with PREADY high is in progress when ``rst_ni``
+       falls. PREADY, the scan outputs and the interrupt are cleared through
+       a unit's reset stage and its buffer tree, which no timed path bounds,
+       so the master can complete a transfer at the first edge in reset and
+       the panel can sample DE high there.
+     - medium
+     - PREADY, ``out_de_o``, ``out_hsync_o``, ``out_vsync_o``, ``irq_o`` and
+       the memory request valid are cleared by ``rst_ni`` directly, their
+       next values are gated by their unit's stage so they load idle values
+       at the release edge, and every path from ``rst_ni`` to these outputs
+       is timed against the port budgets.
+     - Cases reset_one_clock_write_burst and scan_reset (make test), the
+       assertions RequestIdleInReset, ReadyLowInReset, IrqLowInReset and
+       ScanOutputsIdleInReset, and the paths from rst_ni to these outputs in
+       make place.
+   * - DR-14
+     - An APB setup phase in the last clock of reset is followed by an access
+       phase with PREADY low, while a closing sentence promised that every
+       port accepts a transfer in the first clock after reset. A model and a
+       design written from the two rules differ at PREADY.
+     - low
+     - The specification states that a transfer starting in the first clock
+       after reset follows the normal rules of its port and that an APB
+       transfer whose setup phase was in reset takes one wait state.
+     - Cases reset_apb_setup_in_reset, reset_first_access_read and
+       reset_first_access_write (make test).

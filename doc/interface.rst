@@ -10,16 +10,75 @@ seen at the ports and registers of ``gfbc_top``. The reference model in
 Clock, reset and configuration
 ------------------------------
 
-The block has one clock ``clk_i`` (80 MHz) and one active-low asynchronous
-reset ``rst_ni``. Both edges of ``rst_ni`` must be launched from a flop on
-``clk_i`` in the integrating design, and ``syn/`` constrains ``rst_ni`` as a
-data input. Reset assertion therefore clears the request flops within one
-clock period, and the frame memory sees the request withdrawn cleanly at the
-next edge instead of a partly cleared address or write enable.
+The block has one clock ``clk_i`` (80 MHz) and one active-low reset
+``rst_ni``. Both edges of ``rst_ni`` must be launched from a flop on ``clk_i``
+in the integrating design, and ``syn/`` constrains ``rst_ni`` as a data input.
+The frame memory's own port logic is expected to share ``rst_ni``. A reset
+returns every unit to idle and every register to its reset value, and the
+frame memory contents are kept.
 
-A reset returns every unit to idle and every register to its reset value. The
-frame memory contents are kept. The frame memory's own port logic is expected
-to share ``rst_ni``.
+Reset distribution
+~~~~~~~~~~~~~~~~~~
+
+``rst_ni`` clears only a small set of flops directly: the reset stage of each
+unit (``gfbc_reset_stage``) and the port flops, which are the memory request
+valid, PREADY, ``out_de_o``, ``out_hsync_o``, ``out_vsync_o`` and ``irq_o``. A
+reset stage is one flop, cleared asynchronously by ``rst_ni`` and set by every
+clock edge that samples ``rst_ni`` high. Every other flop of the unit takes
+its asynchronous reset from the stage's output.
+
+Assertion adds no clock of lag. When ``rst_ni`` falls, the port flops go idle
+within the same clock, so the memory, the APB master and the panel see no
+request, no PREADY, no DE or sync and no interrupt at the edge that first
+samples ``rst_ni`` low. Every path from ``rst_ni`` to an output is timed
+against the port budgets of ``syn/``. The stage clears the rest of its unit
+asynchronously through its buffer tree, and every flop stays cleared until the
+release described below.
+
+Release adds one clock of lag. Let edge R+1 be the first clock edge that
+samples ``rst_ni`` high. The stages are set by edge R+1 and the units leave
+reset at edge R+2. The buffer tree behind each stage is launched from the
+stage flop, so it has a whole period and its recovery and removal are timed
+like data. The port flops are released at edge R+1, but their next value is
+gated by their unit's stage, so they load their idle values there.
+
+The block is therefore in reset while ``rst_ni`` is low and in the one clock
+after it rises (the clock that ends at edge R+1). The first clock after reset
+is the clock that ends at edge R+2. A reset of one clock, ``rst_ni`` low at a
+single sampling edge, is a complete reset.
+
+.. list-table:: Ports in and after reset
+   :header-rows: 1
+
+   * - port
+     - in reset
+     - from the first clock after reset
+   * - video in
+     - DE, HSYNC and VSYNC are ignored.
+     - VSYNC high starts a frame (the previous value counts as low), and
+       beats are taken under the rules of the input side.
+   * - scan timing in
+     - Ignored. ``out_de_o``, ``out_hsync_o`` and ``out_vsync_o`` are low
+       from the clock in which ``rst_ni`` falls.
+     - VSYNC high starts a scan frame.
+   * - APB
+     - PREADY is low from the clock in which ``rst_ni`` falls, so an access
+       phase waits and no register changes.
+     - A transfer whose setup phase is in the first clock after reset
+       completes without wait states. A transfer whose setup phase was in
+       reset completes with PREADY high in the clock after its first access
+       phase outside reset.
+   * - memory request
+     - ``valid`` is low from the clock in which ``rst_ni`` falls. A request
+       withdrawn this way is not a transfer.
+     - Requests are presented under the rules of the arbiter.
+   * - interrupt
+     - ``irq_o`` is low from the clock in which ``rst_ni`` falls.
+     - ``irq_o`` follows STATUS and IRQ_ENABLE.
+   * - memory response
+     - ``rvalid`` is ignored.
+     - ``rvalid`` with no read taken two clocks before is ignored. Data for
+       a read taken before the reset arrives in reset at the latest.
 
 The only value parameter of ``gfbc_top`` is ``Cfg`` of type
 ``gfbc_pkg::gfbc_cfg_t``. The bus ports take their structs as type parameters
@@ -359,6 +418,22 @@ Mode decision
 The block is written in palette mode when the palette error is less than or
 equal to the predictive error, and in predictive mode otherwise.
 
+Image quality
+~~~~~~~~~~~~~
+
+Image quality is measured on the generated image set, with every image
+encoded and decoded at the default of three Lloyd stages. The PSNR of one
+image is ``10 log10(255 * 255 / MSE)`` dB, where MSE is the mean of the
+squared difference between decoded and source values over the three channels
+of every pixel of the image. An image whose PSNR would exceed 100 dB, which
+includes an image that decodes losslessly (MSE of zero), counts as 100 dB.
+The quality figure is the mean of the per-image PSNR over all images of the
+set, and it must be at least 38 dB. Two more figures are reported beside it:
+the mean PSNR over the images that are not lossless, and the PSNR of the
+set's total squared error over its total number of samples. A block whose
+PSNR over its own 48 samples is under 30 dB is listed with its image,
+position and mode.
+
 Input side
 ----------
 
@@ -550,10 +625,11 @@ Resets and meeting requests
      - All return to their reset values, so software must program and commit
        the settings again.
 
-No port accepts a transfer while ``rst_ni`` is low. PREADY is low in reset
-and high in every access phase after it, so a transfer whose setup phase is in
-the first clock after reset completes without wait states. A VSYNC on either
-side in the first clock after reset starts a frame.
+No port accepts a transfer while the block is in reset. A transfer that starts
+in the first clock after reset is accepted under the normal rules of its port,
+and an APB transfer whose setup phase was in reset takes one wait state (see
+Reset distribution). Every write that the memory takes before the clock in
+which ``rst_ni`` falls is a complete transfer and stays in the frame memory.
 
 .. list-table:: Requests that meet
    :header-rows: 1

@@ -113,21 +113,48 @@ dict for {name end} $worst {
     [get_full_name $pin] [join [path_summary $pin]]]
 }
 
-# reset assertion to the frame memory port
+# removal and hold
+# Clocks are ideal before clock tree synthesis, so the worst minimum-delay
+# slack stands for the removal checks behind the reset stages.
+report_worst_slack -min -digits 3
+puts "failing hold and removal endpoints: [sta::endpoint_violation_count min]"
+
+# reset assertion to the port flops
 # The clear arcs of the flops are off by default in OpenSTA. They are turned
 # on last, so that the reports above keep the usual arcs, to time rst_ni
-# falling through the cleared request flops to mem_req_o against the port's
-# output delays.
-set sta_preset_clear_arcs_enabled 1
-foreach delay {max min} {
-  set paths [find_timing_paths -path_delay $delay -from [get_ports rst_ni] \
-    -to [get_ports mem_req_o*]]
-  if {[llength $paths] == 0} {
-    error "no timed path from rst_ni to mem_req_o"
+# falling through the directly cleared port flops to their outputs against
+# the port budgets. The valid and write bits lead mem_req_o and pready leads
+# apb_rsp_o in the packed structs.
+proc port_bits {bus count} {
+  set indices {}
+  foreach port [get_ports ${bus}*] {
+    if {[regexp {\[([0-9]+)\]$} [get_full_name $port] -> index]} {
+      lappend indices $index
+    }
   }
-  puts [format "reset assertion to mem_req_o, %s delay slack: %.3f" $delay \
-    [expr {[[lindex $paths 0] slack] * 1e9}]]
+  if {[llength $indices] == 0} {
+    error "no bits of $bus"
+  }
+  set top [tcl::mathfunc::max {*}$indices]
+  set bits {}
+  for {set bit 0} {$bit < $count} {incr bit} {
+    lappend bits [get_ports "${bus}\[[expr {$top - $bit}]\]"]
+  }
+  return $bits
 }
-report_checks -path_delay max -from [get_ports rst_ni] -to [get_ports mem_req_o*] \
+
+set sta_preset_clear_arcs_enabled 1
+set reset_outputs [concat [port_bits mem_req_o 2] [port_bits apb_rsp_o 1] \
+  [get_ports {out_de_o out_hsync_o out_vsync_o irq_o}]]
+foreach output $reset_outputs {
+  foreach delay {max min} {
+    set paths [find_timing_paths -path_delay $delay -from [get_ports rst_ni] -to $output]
+    if {[llength $paths] == 0} {
+      error "no timed path from rst_ni to [get_full_name $output]"
+    }
+    puts [format "reset assertion to %s, %s delay slack: %.3f" [get_full_name $output] \
+      $delay [expr {[[lindex $paths 0] slack] * 1e9}]]
+  }
+}
+report_checks -path_delay max -from [get_ports rst_ni] -to $reset_outputs \
   -fields {fanout cap slew} -digits 3
-report_checks -path_delay min -from [get_ports rst_ni] -to [get_ports mem_req_o*] -digits 3
