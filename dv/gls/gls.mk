@@ -3,7 +3,7 @@
 GLS_BUILD := $(or $(BUILD),build)
 GLS_DIR := $(GLS_BUILD)/gls
 GLS_NETLIST ?= $(GLS_BUILD)/synth/results/ihp-sg13g2/gfbc/base/1_2_yosys.v
-GLS_CASE ?= gls_small
+GLS_CASE ?= gls_reset_ready
 GLS_TIMEOUT ?= 7200
 GLS_PYTHON ?= $(if $(wildcard $(PYTHON)),$(PYTHON),python3)
 GLS_CELLS := $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell/verilog

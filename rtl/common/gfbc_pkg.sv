@@ -10,11 +10,11 @@ package gfbc_pkg;
   } gfbc_cfg_t;
 
   localparam gfbc_cfg_t GfbcCfgDefault = '{
-    pixels_per_clk: 4,
-    lloyd_iters: 3,
-    max_width: 1920,
-    max_height: 1200,
-    write_fifo_depth: 16
+      pixels_per_clk: 4,
+      lloyd_iters: 3,
+      max_width: 1920,
+      max_height: 1200,
+      write_fifo_depth: 16
   };
 
   // fixed widths
@@ -117,20 +117,18 @@ package gfbc_pkg;
   } predict_word_t;
 
   // step sizes of the predictive mode
-  localparam logic [4:0] StepSize[StepCodes] = '{
-    5'd0, 5'd1, 5'd2, 5'd4, 5'd6, 5'd10, 5'd16, 5'd26
-  };
+  localparam logic [4:0] StepSize[StepCodes] = '{5'd0, 5'd1, 5'd2, 5'd4, 5'd6, 5'd10, 5'd16, 5'd26};
 
   // outer residual level, also the step code threshold
   localparam logic [StepLevelWidth-1:0] OuterLevel[StepCodes] = '{
-    StepLevelWidth'(3 * StepSize[0]),
-    StepLevelWidth'(3 * StepSize[1]),
-    StepLevelWidth'(3 * StepSize[2]),
-    StepLevelWidth'(3 * StepSize[3]),
-    StepLevelWidth'(3 * StepSize[4]),
-    StepLevelWidth'(3 * StepSize[5]),
-    StepLevelWidth'(3 * StepSize[6]),
-    StepLevelWidth'(3 * StepSize[7])
+      StepLevelWidth'(3 * StepSize[0]),
+      StepLevelWidth'(3 * StepSize[1]),
+      StepLevelWidth'(3 * StepSize[2]),
+      StepLevelWidth'(3 * StepSize[3]),
+      StepLevelWidth'(3 * StepSize[4]),
+      StepLevelWidth'(3 * StepSize[5]),
+      StepLevelWidth'(3 * StepSize[6]),
+      StepLevelWidth'(3 * StepSize[7])
   };
 
   // frame memory port
@@ -142,8 +140,8 @@ package gfbc_pkg;
   } gfbc_mem_req_t;
 
   typedef struct packed {
-    logic ready;
-    logic rvalid;
+    logic  ready;
+    logic  rvalid;
     word_t rdata;
   } gfbc_mem_rsp_t;
 
