@@ -66,12 +66,15 @@ height. Beats before the first VSYNC after reset are ignored, and a reset in
 mid-frame abandons the frame and the blocks in the pipeline.
 
 A beat counter counts the accepted beats of the line and stops at BEATS. The
-active line number advances at the end of every line that had a beat, up to
-H. The block column is the beat count divided by ``8 / PPC`` and the block row
-is the line number divided by two, both taken as bit fields. The word address
-``by * PITCH + bx`` is formed from a row base that is cleared at the frame
-start and advanced by PITCH at the end of each second line, plus the block
-column.
+active line number advances at the end of every line that had a beat, up to H.
+The block column is the beat count divided by ``8 / PPC`` and the block row is
+the line number divided by two, both taken as bit fields. The compares of the
+counters (line full, last beat, last line and the window tests of the block
+column and row) are registered with the counters. Each is evaluated on the
+next value of the counter and of the frame geometry, so a beat reads these
+results from flip-flops. The word address ``by * PITCH + bx`` is formed from a
+row base that is cleared at the frame start and advanced by PITCH at the end
+of each second line, plus the block column.
 
 Line buffer
 -----------
@@ -92,10 +95,12 @@ Pairing and replication
 -----------------------
 
 During a second line each beat places its PPC bottom pixels and the PPC top
-pixels from the buffer into a gathering register of eight columns. A block is
-complete at its last beat, which is beat ``8 / PPC - 1`` of the block or the
-last beat of the line. The completed block takes the earlier columns from the
-gathering register and the columns of the final beat directly.
+pixels from the buffer into a gathering register. A block is complete at its
+last beat, which is beat ``8 / PPC - 1`` of the block or the last beat of the
+line. Beat ``8 / PPC - 1`` always completes its block and is never gathered,
+so the register holds ``8 - PPC`` columns. The completed block takes the
+earlier columns from the gathering register and the columns of the final beat
+directly.
 
 Edge replication is done in two steps. On the last beat of a line, lanes at
 columns ``W`` and beyond take the pixel of column ``W - 1``, before the beat is
@@ -171,11 +176,12 @@ Clock 0 is the clock of the beat at the video port.
      - work
    * - 0
      - video port
-     - beat on ``vid_*``
+     - beat on ``vid_*``, load enable of the beat registers
    * - 1
      - input registers
-     - edge detection, counters, window, geometry checks, edge lanes, line
-       buffer request, word address
+     - edge detection, counters and their compares, geometry checks, edge
+       lanes, line buffer request, word address, load enables and selects of
+       the block registers
    * - 2
      - beat stage
      - line buffer data, gathering, column replication, holding decision
@@ -188,6 +194,60 @@ Clock 0 is the clock of the beat at the video port.
 
 The latency from the clock of the last pixel beat of a block to
 ``block_valid_o`` is therefore 3 clocks, and 4 clocks for a held block.
+
+Load enables and selects
+------------------------
+
+Every load enable and multiplexer select of a wide register is the output of
+a flip-flop, with no logic between it and the register. The condition is
+computed one clock before it is used, from the next state of the counters
+and, for the beat registers, from the video inputs directly. Each slice of
+about 48 flip-flops has its own copy of the enable or select flip-flop, and
+the ``keep`` attribute on the process stops synthesis from merging the
+copies. The copies are declared as unpacked arrays with a reset, because
+Yosys merges the bits of a packed vector and maps an array without a reset
+to a memory, and both lose the copies. A single net to a whole register was
+built by the resizer as a long chain of buffers and failed 80 MHz after
+placement.
+
+.. list-table:: Copies at PPC 4
+   :header-rows: 1
+
+   * - register
+     - bits
+     - enable or select
+     - copies
+   * - ``lanes_q`` and ``address_q``
+     - 96 and 18
+     - ``beat_load_q``, beat emitted
+     - one per two lanes, ``address_q`` with the first
+   * - ``top_q`` and ``bottom_q``
+     - 48 per column
+     - ``gather_load_q``, emitted beat at the column
+     - one per gathered column
+   * - ``hold_q``
+     - 402
+     - ``hold_load_q``, block completes while the output is full
+     - one per block column (its two pixels), the address with column 0
+   * - ``block_q``
+     - 402
+     - ``block_load_q``, and ``block_from_hold_q`` to take the held block
+     - one per block column, the address with column 0
+   * - columns of the completed block, into ``hold_q`` and ``block_q``
+     - 48 per column
+     - ``take_current_q`` and ``take_gathered_q``, column at or before the
+       final beat
+     - one per column
+   * - top row of the beat
+     - 24 per lane
+     - ``single_q``, last line of an odd-height frame
+     - one per lane
+
+The line buffer mask is decoded from the next beat count into one flip-flop
+per pixel of the entry (``write_pixel_q``), which at PPC 2 replaces a single
+beat counter bit driving all 96 mask pins. Assertions check every copy against
+the condition it replaces, one clock late, and the copies of ``single_q``
+against each other.
 
 Single-port RAM wrapper
 -----------------------

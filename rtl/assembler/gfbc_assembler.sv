@@ -15,6 +15,15 @@ module gfbc_assembler
     output logic                                     geometry_error_o
 );
 
+  // reset stage
+  logic rst_n;
+
+  gfbc_reset_stage u_reset_stage (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .rst_no(rst_n)
+  );
+
   localparam int unsigned Ppc = Cfg.pixels_per_clk;
   localparam int unsigned PpcShift = $clog2(Ppc);
   localparam int unsigned BlockBeats = BlockCols / Ppc;
@@ -30,6 +39,9 @@ module gfbc_assembler
   localparam int unsigned BeatWidth = SizeWidth;
   localparam int unsigned PositionWidth = BlockBeatShift;
   localparam int unsigned LaneWidth = PpcShift;
+  localparam int unsigned GatherCols = BlockCols - Ppc;
+  localparam int unsigned SliceLanes = 2;
+  localparam int unsigned LaneSlices = Ppc / SliceLanes;
 
   typedef logic [BeatWidth-1:0] beat_count_t;
   typedef logic [SizeWidth-1:0] line_count_t;
@@ -38,7 +50,9 @@ module gfbc_assembler
   typedef logic [LaneWidth-1:0] lane_t;
   typedef pixel_t [Ppc-1:0] lanes_t;
   typedef pixel_t [EntryPixels-1:0] entry_t;
-  typedef pixel_t [BlockCols-1:0] block_row_t;
+  typedef pixel_t [GatherCols-1:0] gather_row_t;
+
+  localparam beat_count_t EntrySlotMask = beat_count_t'(EntryBeats - 1);
 
   // input registers
   logic   de_q;
@@ -48,8 +62,8 @@ module gfbc_assembler
   logic   vsync_prev_q;
   lanes_t pixel_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       de_q <= 1'b0;
       hsync_q <= 1'b0;
       vsync_q <= 1'b0;
@@ -93,19 +107,23 @@ module gfbc_assembler
   mem_addr_t    row_base_q;
   logic         frame_broken_q;
 
+  // compares of the counters, registered with them
+  logic         line_full_q;
+  logic         at_last_beat_q;
+  logic         at_last_line_q;
+  logic         column_inside_q;
+  logic         row_inside_q;
+
   logic         frame_start;
   logic         line_end;
   logic         beat;
-  logic         line_full;
-  logic         last_beat;
   logic         accept;
+  logic         last_beat;
   logic         second_line;
   logic         single_line;
   logic         first_line;
   block_coord_t block_column;
   block_coord_t block_row;
-  logic         column_inside;
-  logic         row_inside;
   position_t    position;
   logic         block_end;
   logic         emit_beat;
@@ -115,23 +133,20 @@ module gfbc_assembler
   assign line_end = frame_start || (hsync_q && !hsync_prev_q);
   // a beat in a sync clock breaks the timing rules and is dropped
   assign beat = de_q && !hsync_q && !vsync_q && frame_active_q;
-  assign line_full = beat_count_q == beats_q;
-  assign last_beat = beat_count_q == last_beat_q;
-  assign accept = beat && !lines_done_q && !line_full;
+  assign accept = beat && !lines_done_q && !line_full_q;
+  assign last_beat = at_last_beat_q;
 
   assign second_line = line_number_q[0];
-  assign single_line = !line_number_q[0] && line_number_q == last_line_q;
+  assign single_line = !line_number_q[0] && at_last_line_q;
   assign first_line = !second_line && !single_line;
 
   assign block_column = beat_count_q[BlockBeatShift+:BlockCoordWidth];
   assign block_row = line_number_q[1+:BlockCoordWidth];
-  assign column_inside = block_column >= window_x0_q && block_column <= window_x1_q;
-  assign row_inside = block_row >= window_y0_q && block_row <= window_y1_q;
   assign position = beat_count_q[PositionWidth-1:0];
   assign block_end = &position || last_beat;
 
-  assign emit_beat = accept && !frame_broken_q && !first_line && column_inside && row_inside;
-  assign store_beat = accept && first_line && column_inside && row_inside;
+  assign emit_beat = accept && !frame_broken_q && !first_line && column_inside_q && row_inside_q;
+  assign store_beat = accept && first_line && column_inside_q && row_inside_q;
 
   // geometry errors
   logic extra_beat_error;
@@ -141,15 +156,15 @@ module gfbc_assembler
   logic frame_complete;
   logic geometry_error_q;
 
-  assign extra_beat_error = beat && !lines_done_q && line_full;
+  assign extra_beat_error = beat && !lines_done_q && line_full_q;
   assign extra_line_error = beat && lines_done_q && !line_active_q;
   assign short_line_error = line_end && frame_active_q && line_active_q && !lines_done_q &&
-                            !line_full;
-  assign frame_complete = lines_done_q || (line_active_q && line_number_q == last_line_q);
+                            !line_full_q;
+  assign frame_complete = lines_done_q || (line_active_q && at_last_line_q);
   assign short_frame_error = frame_start && frame_active_q && !frame_complete;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       geometry_error_q <= 1'b0;
     end else begin
       geometry_error_q <= extra_beat_error || extra_line_error || short_line_error ||
@@ -159,9 +174,100 @@ module gfbc_assembler
 
   assign geometry_error_o = geometry_error_q;
 
+  // next frame and line state
+  logic         frame_active_d;
+  beat_count_t  beats_d;
+  beat_count_t  last_beat_d;
+  lane_t        last_lane_d;
+  line_count_t  last_line_d;
+  block_coord_t window_x0_d;
+  block_coord_t window_x1_d;
+  block_coord_t window_y0_d;
+  block_coord_t window_y1_d;
+  logic         line_active_d;
+  line_count_t  line_number_d;
+  logic         lines_done_d;
+  beat_count_t  beat_count_d;
+  mem_addr_t    row_base_d;
+  logic         frame_broken_d;
+
+  always_comb begin
+    frame_active_d = frame_active_q;
+    beats_d = beats_q;
+    last_beat_d = last_beat_q;
+    last_lane_d = last_lane_q;
+    last_line_d = last_line_q;
+    window_x0_d = window_x0_q;
+    window_x1_d = window_x1_q;
+    window_y0_d = window_y0_q;
+    window_y1_d = window_y1_q;
+    line_active_d = line_active_q;
+    line_number_d = line_number_q;
+    lines_done_d = lines_done_q;
+    beat_count_d = beat_count_q;
+    row_base_d = row_base_q;
+    frame_broken_d = frame_broken_q;
+    if (frame_start) begin
+      frame_active_d = settings_i.enable;
+      beats_d = beats_rounded;
+      last_beat_d = beats_rounded - 1'b1;
+      last_lane_d = last_column_lane;
+      last_line_d = settings_i.height - 1'b1;
+      window_x0_d = settings_i.window_x0;
+      window_x1_d = settings_i.window_x1;
+      window_y0_d = settings_i.window_y0;
+      window_y1_d = settings_i.window_y1;
+      line_active_d = 1'b0;
+      line_number_d = '0;
+      lines_done_d = 1'b0;
+      beat_count_d = '0;
+      row_base_d = '0;
+      frame_broken_d = 1'b0;
+    end else if (line_end) begin
+      line_active_d = 1'b0;
+      beat_count_d  = '0;
+      if (line_active_q && !lines_done_q) begin
+        line_number_d = line_number_q + 1'b1;
+        if (at_last_line_q) begin
+          lines_done_d = 1'b1;
+        end
+        if (line_number_q[0]) begin
+          row_base_d = row_base_q + mem_addr_t'(Pitch);
+        end
+        if (!line_full_q) begin
+          frame_broken_d = 1'b1;
+        end
+      end
+    end else begin
+      if (beat) begin
+        line_active_d = 1'b1;
+      end
+      if (accept) begin
+        beat_count_d = beat_count_q + 1'b1;
+      end
+    end
+  end
+
+  // compares of the next state
+  block_coord_t block_column_d;
+  block_coord_t block_row_d;
+  logic         line_full_d;
+  logic         at_last_beat_d;
+  logic         at_last_line_d;
+  logic         column_inside_d;
+  logic         row_inside_d;
+
+  assign block_column_d = beat_count_d[BlockBeatShift+:BlockCoordWidth];
+  assign block_row_d = line_number_d[1+:BlockCoordWidth];
+  assign line_full_d = beat_count_d == beats_d;
+  assign at_last_beat_d = beat_count_d == last_beat_d;
+  assign at_last_line_d = line_number_d == last_line_d;
+  assign column_inside_d = block_column_d >= window_x0_d && block_column_d <= window_x1_d;
+  assign row_inside_d = block_row_d >= window_y0_d && block_row_d <= window_y1_d;
+
   // frame and line counters
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       frame_active_q <= 1'b0;
       beats_q <= '0;
       last_beat_q <= '0;
@@ -177,44 +283,33 @@ module gfbc_assembler
       beat_count_q <= '0;
       row_base_q <= '0;
       frame_broken_q <= 1'b0;
-    end else if (frame_start) begin
-      frame_active_q <= settings_i.enable;
-      beats_q <= beats_rounded;
-      last_beat_q <= beats_rounded - 1'b1;
-      last_lane_q <= last_column_lane;
-      last_line_q <= settings_i.height - 1'b1;
-      window_x0_q <= settings_i.window_x0;
-      window_x1_q <= settings_i.window_x1;
-      window_y0_q <= settings_i.window_y0;
-      window_y1_q <= settings_i.window_y1;
-      line_active_q <= 1'b0;
-      line_number_q <= '0;
-      lines_done_q <= 1'b0;
-      beat_count_q <= '0;
-      row_base_q <= '0;
-      frame_broken_q <= 1'b0;
-    end else if (line_end) begin
-      line_active_q <= 1'b0;
-      beat_count_q  <= '0;
-      if (line_active_q && !lines_done_q) begin
-        line_number_q <= line_number_q + 1'b1;
-        if (line_number_q == last_line_q) begin
-          lines_done_q <= 1'b1;
-        end
-        if (line_number_q[0]) begin
-          row_base_q <= row_base_q + mem_addr_t'(Pitch);
-        end
-        if (!line_full) begin
-          frame_broken_q <= 1'b1;
-        end
-      end
+      // every compare of the cleared counters and geometry holds
+      line_full_q <= 1'b1;
+      at_last_beat_q <= 1'b1;
+      at_last_line_q <= 1'b1;
+      column_inside_q <= 1'b1;
+      row_inside_q <= 1'b1;
     end else begin
-      if (beat) begin
-        line_active_q <= 1'b1;
-      end
-      if (accept) begin
-        beat_count_q <= beat_count_q + 1'b1;
-      end
+      frame_active_q <= frame_active_d;
+      beats_q <= beats_d;
+      last_beat_q <= last_beat_d;
+      last_lane_q <= last_lane_d;
+      last_line_q <= last_line_d;
+      window_x0_q <= window_x0_d;
+      window_x1_q <= window_x1_d;
+      window_y0_q <= window_y0_d;
+      window_y1_q <= window_y1_d;
+      line_active_q <= line_active_d;
+      line_number_q <= line_number_d;
+      lines_done_q <= lines_done_d;
+      beat_count_q <= beat_count_d;
+      row_base_q <= row_base_d;
+      frame_broken_q <= frame_broken_d;
+      line_full_q <= line_full_d;
+      at_last_beat_q <= at_last_beat_d;
+      at_last_line_q <= at_last_line_d;
+      column_inside_q <= column_inside_d;
+      row_inside_q <= row_inside_d;
     end
   end
 
@@ -238,17 +333,24 @@ module gfbc_assembler
   logic   [     EntryWidth-1:0] buffer_wmask;
   entry_t                       buffer_rdata;
   logic   [       EntryShift:0] entry_slot;
+  logic   [    EntryPixels-1:0] write_pixel_q;
 
   assign buffer_req  = store_beat || (emit_beat && !single_line);
   assign buffer_addr = BufferAddrWidth'(beat_count_q >> EntryShift);
   assign entry_slot  = (EntryShift + 1)'(beat_count_q & beat_count_t'(EntryBeats - 1));
 
+  // the mask is decoded from the next beat count, because at PPC 2 one counter bit would
+  // otherwise drive every mask pin of the macros
+  always_ff @(posedge clk_i) begin
+    for (int pixel = 0; pixel < EntryPixels; pixel++) begin
+      write_pixel_q[pixel] <= (beat_count_d & EntrySlotMask) == beat_count_t'(pixel / Ppc);
+    end
+  end
+
   always_comb begin
     for (int pixel = 0; pixel < EntryPixels; pixel++) begin
       buffer_wdata[pixel] = lanes[pixel%Ppc];
-      buffer_wmask[pixel*PixelWidth+:PixelWidth] = {PixelWidth{
-        (EntryShift + 1)'(pixel / Ppc) == entry_slot
-      }};
+      buffer_wmask[pixel*PixelWidth+:PixelWidth] = {PixelWidth{write_pixel_q[pixel]}};
     end
   end
 
@@ -265,35 +367,132 @@ module gfbc_assembler
       .rdata_o(buffer_rdata)
   );
 
+  // load enable of the beat registers, from the video port one clock early
+  logic beat_d;
+  logic first_line_d;
+  logic emit_beat_d;
+  logic beat_load_q  [LaneSlices];
+
+  assign beat_d = vid_de_i && !vid_hsync_i && !vid_vsync_i && frame_active_d;
+  assign first_line_d = !line_number_d[0] && !at_last_line_d;
+  assign emit_beat_d = beat_d && !lines_done_d && !line_full_d && !frame_broken_d &&
+                       !first_line_d && column_inside_d && row_inside_d;
+
+  // Every slice of a wide register has its own copy of its load enable or select, because
+  // one net driving the whole register was limited by its load after placement. The
+  // attribute stops synthesis from merging the copies.
+  (* keep *)
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int slice = 0; slice < LaneSlices; slice++) begin
+        beat_load_q[slice] <= 1'b0;
+      end
+    end else begin
+      for (int slice = 0; slice < LaneSlices; slice++) begin
+        beat_load_q[slice] <= emit_beat_d;
+      end
+    end
+  end
+
   // beat stage
   logic                     emit_q;
   logic                     block_end_q;
-  logic                     single_q;
-  position_t                position_q;
+  logic                     single_q     [Ppc];
   logic      [EntryShift:0] entry_slot_q;
   lanes_t                   lanes_q;
   mem_addr_t                address_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       emit_q <= 1'b0;
       block_end_q <= 1'b0;
-      single_q <= 1'b0;
-      position_q <= '0;
       entry_slot_q <= '0;
     end else begin
       emit_q <= emit_beat;
       block_end_q <= block_end;
-      single_q <= single_line;
-      position_q <= position;
       entry_slot_q <= entry_slot;
     end
   end
 
+  (* keep *)
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int lane = 0; lane < Ppc; lane++) begin
+        single_q[lane] <= 1'b0;
+      end
+    end else begin
+      for (int lane = 0; lane < Ppc; lane++) begin
+        single_q[lane] <= single_line;
+      end
+    end
+  end
+
   always_ff @(posedge clk_i) begin
-    if (emit_beat) begin
-      lanes_q   <= lanes;
+    for (int lane = 0; lane < Ppc; lane++) begin
+      if (beat_load_q[lane/SliceLanes]) begin
+        lanes_q[lane] <= lanes[lane];
+      end
+    end
+    if (beat_load_q[0]) begin
       address_q <= row_base_q + mem_addr_t'(block_column);
+    end
+  end
+
+  // block completion and holding decision
+  logic block_valid_q;
+  logic hold_valid_q;
+  logic complete;
+  logic complete_d;
+  logic block_valid_d;
+  logic hold_valid_d;
+
+  assign complete = emit_q && block_end_q;
+  assign complete_d = emit_beat && block_end;
+  assign block_valid_d = hold_valid_q || (complete && !block_valid_q);
+  assign hold_valid_d = complete && block_valid_q;
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      block_valid_q <= 1'b0;
+      hold_valid_q  <= 1'b0;
+    end else begin
+      block_valid_q <= block_valid_d;
+      hold_valid_q  <= hold_valid_d;
+    end
+  end
+
+  // load enables and selects of the block registers, one clock early
+  logic gather_load_q    [GatherCols];
+  logic hold_load_q      [ BlockCols];
+  logic block_load_q     [ BlockCols];
+  logic take_gathered_q  [GatherCols];
+  logic take_current_q   [ BlockCols];
+  logic block_from_hold_q[ BlockCols];
+
+  (* keep *)
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int column = 0; column < GatherCols; column++) begin
+        gather_load_q[column]   <= 1'b0;
+        take_gathered_q[column] <= 1'b0;
+      end
+      for (int column = 0; column < BlockCols; column++) begin
+        hold_load_q[column] <= 1'b0;
+        block_load_q[column] <= 1'b0;
+        take_current_q[column] <= 1'b0;
+        block_from_hold_q[column] <= 1'b0;
+      end
+    end else begin
+      for (int column = 0; column < GatherCols; column++) begin
+        gather_load_q[column]   <= emit_beat && position == position_t'(column >> PpcShift);
+        take_gathered_q[column] <= position_t'(column >> PpcShift) < position;
+      end
+      for (int column = 0; column < BlockCols; column++) begin
+        hold_load_q[column] <= complete_d && block_valid_d;
+        block_load_q[column] <= hold_valid_d || complete_d;
+        take_current_q[column] <= position_t'(column >> PpcShift) == position;
+        block_from_hold_q[column] <= hold_valid_d;
+      end
     end
   end
 
@@ -302,7 +501,7 @@ module gfbc_assembler
 
   always_comb begin
     for (int lane = 0; lane < Ppc; lane++) begin
-      if (single_q) begin
+      if (single_q[lane]) begin
         top_lanes[lane] = lanes_q[lane];
       end else begin
         top_lanes[lane] = buffer_rdata[32'(entry_slot_q)*Ppc+lane];
@@ -311,12 +510,13 @@ module gfbc_assembler
   end
 
   // gather the earlier beats of the block
-  block_row_t top_q;
-  block_row_t bottom_q;
+  // the final beat of a block is never gathered, so the register stops short of it
+  gather_row_t top_q;
+  gather_row_t bottom_q;
 
   always_ff @(posedge clk_i) begin
-    for (int column = 0; column < BlockCols; column++) begin
-      if (emit_q && position_t'(column >> PpcShift) == position_q) begin
+    for (int column = 0; column < GatherCols; column++) begin
+      if (gather_load_q[column]) begin
         top_q[column] <= top_lanes[column%Ppc];
         bottom_q[column] <= lanes_q[column%Ppc];
       end
@@ -325,17 +525,11 @@ module gfbc_assembler
 
   // columns past the final beat of the line repeat its last lane
   block_t assembled;
-  logic   complete;
-
-  assign complete = emit_q && block_end_q;
 
   always_comb begin
     assembled.addr = address_q;
     for (int column = 0; column < BlockCols; column++) begin
-      if (position_t'(column >> PpcShift) < position_q) begin
-        assembled.pixel[column] = top_q[column];
-        assembled.pixel[BlockCols+column] = bottom_q[column];
-      end else if (position_t'(column >> PpcShift) == position_q) begin
+      if (take_current_q[column]) begin
         assembled.pixel[column] = top_lanes[column%Ppc];
         assembled.pixel[BlockCols+column] = lanes_q[column%Ppc];
       end else begin
@@ -343,32 +537,40 @@ module gfbc_assembler
         assembled.pixel[BlockCols+column] = lanes_q[Ppc-1];
       end
     end
+    for (int column = 0; column < GatherCols; column++) begin
+      if (take_gathered_q[column]) begin
+        assembled.pixel[column] = top_q[column];
+        assembled.pixel[BlockCols+column] = bottom_q[column];
+      end
+    end
   end
 
   // output and holding register
-  logic   block_valid_q;
   block_t block_q;
-  logic   hold_valid_q;
   block_t hold_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      block_valid_q <= 1'b0;
-      hold_valid_q  <= 1'b0;
-    end else begin
-      block_valid_q <= hold_valid_q || (complete && !block_valid_q);
-      hold_valid_q  <= complete && block_valid_q;
-    end
-  end
-
   always_ff @(posedge clk_i) begin
-    if (hold_valid_q) begin
-      block_q <= hold_q;
-    end else if (complete) begin
-      block_q <= assembled;
+    for (int pixel = 0; pixel < BlockPixels; pixel++) begin
+      if (block_load_q[pixel%BlockCols]) begin
+        if (block_from_hold_q[pixel%BlockCols]) begin
+          block_q.pixel[pixel] <= hold_q.pixel[pixel];
+        end else begin
+          block_q.pixel[pixel] <= assembled.pixel[pixel];
+        end
+      end
+      if (hold_load_q[pixel%BlockCols]) begin
+        hold_q.pixel[pixel] <= assembled.pixel[pixel];
+      end
     end
-    if (complete && block_valid_q) begin
-      hold_q <= assembled;
+    if (block_load_q[0]) begin
+      if (block_from_hold_q[0]) begin
+        block_q.addr <= hold_q.addr;
+      end else begin
+        block_q.addr <= assembled.addr;
+      end
+    end
+    if (hold_load_q[0]) begin
+      hold_q.addr <= assembled.addr;
     end
   end
 
@@ -382,25 +584,78 @@ module gfbc_assembler
 
   // assertions
 `ifndef SYNTHESIS
-  // disable iff reads rst_ni only to mute checks in reset, it builds no flop
+  // disable iff reads rst_n only to mute checks in reset, it builds no flop
   /* verilator lint_off SYNCASYNCNET */
   block_spacing :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) block_valid_o |=> !block_valid_o);
+  assert property (@(posedge clk_i) disable iff (!rst_n) block_valid_o |=> !block_valid_o);
   hold_free :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(complete && hold_valid_q));
+  assert property (@(posedge clk_i) disable iff (!rst_n) !(complete && hold_valid_q));
   address_in_store :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_n)
     block_valid_o |-> 32'(block_o.addr) < StoreWords);
   buffer_in_range :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_n)
     buffer_req |-> 32'(buffer_addr) < BufferDepth);
   beats_in_line :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_n)
     frame_active_q |-> beat_count_q <= beats_q);
   outputs_known :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
+  assert property (@(posedge clk_i) disable iff (!rst_n) !$isunknown(
       {block_valid_o, geometry_error_o}
   ));
+
+  // registered compares against the counters they were taken from
+  compares_current :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+    line_full_q == (beat_count_q == beats_q) &&
+      at_last_beat_q == (beat_count_q == last_beat_q) &&
+      at_last_line_q == (line_number_q == last_line_q) &&
+      column_inside_q == (block_column >= window_x0_q && block_column <= window_x1_q) &&
+      row_inside_q == (block_row >= window_y0_q && block_row <= window_y1_q));
+
+  // every enable and select copy against the condition it replaces
+  position_t position_q;
+
+  always_ff @(posedge clk_i) begin
+    position_q <= position;
+  end
+
+  for (genvar slice = 0; slice < LaneSlices; slice++) begin : gen_beat_load_checks
+    beat_load_matches :
+    assert property (@(posedge clk_i) disable iff (!rst_n) beat_load_q[slice] == emit_beat);
+  end
+
+  for (genvar lane = 1; lane < Ppc; lane++) begin : gen_single_checks
+    single_copies_agree :
+    assert property (@(posedge clk_i) disable iff (!rst_n) single_q[lane] == single_q[0]);
+  end
+
+  for (genvar column = 0; column < GatherCols; column++) begin : gen_gather_checks
+    gather_load_matches :
+    assert property (@(posedge clk_i) disable iff (!rst_n)
+      gather_load_q[column] == (emit_q && position_q == position_t'(column >> PpcShift)));
+    gathered_select_matches :
+    assert property (@(posedge clk_i) disable iff (!rst_n)
+      complete |-> take_gathered_q[column] == (position_t'(column >> PpcShift) < position_q));
+  end
+
+  for (genvar column = 0; column < BlockCols; column++) begin : gen_block_checks
+    block_loads_match :
+    assert property (@(posedge clk_i) disable iff (!rst_n)
+      hold_load_q[column] == (complete && block_valid_q) &&
+        block_load_q[column] == (hold_valid_q || complete));
+    block_selects_match :
+    assert property (@(posedge clk_i) disable iff (!rst_n)
+      complete || hold_valid_q |->
+        take_current_q[column] == (position_t'(column >> PpcShift) == position_q) &&
+        block_from_hold_q[column] == hold_valid_q);
+  end
+
+  for (genvar pixel = 0; pixel < EntryPixels; pixel++) begin : gen_mask_checks
+    write_mask_matches :
+    assert property (@(posedge clk_i) disable iff (!rst_n)
+      store_beat |-> write_pixel_q[pixel] == ((EntryShift + 1)'(pixel / Ppc) == entry_slot));
+  end
 
   // coordinates and window of each block, carried along the block path
   typedef struct packed {
@@ -438,13 +693,13 @@ module gfbc_assembler
   end
 
   block_inside_window :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_n)
     block_valid_o |-> block_placement_q.column >= block_placement_q.x0 &&
       block_placement_q.column <= block_placement_q.x1 &&
       block_placement_q.row >= block_placement_q.y0 &&
       block_placement_q.row <= block_placement_q.y1);
   block_address_matches :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_n)
     block_valid_o |-> 32'(block_o.addr) ==
       32'(block_placement_q.row) * Pitch + 32'(block_placement_q.column));
   /* verilator lint_on SYNCASYNCNET */
