@@ -586,26 +586,26 @@ module gfbc_assembler
 `ifndef SYNTHESIS
   // disable iff reads rst_n only to mute checks in reset, it builds no flop
   /* verilator lint_off SYNCASYNCNET */
-  block_spacing :
+  BlockSpacing :
   assert property (@(posedge clk_i) disable iff (!rst_n) block_valid_o |=> !block_valid_o);
-  hold_free :
+  HoldFree :
   assert property (@(posedge clk_i) disable iff (!rst_n) !(complete && hold_valid_q));
-  address_in_store :
+  AddressInStore :
   assert property (@(posedge clk_i) disable iff (!rst_n)
     block_valid_o |-> 32'(block_o.addr) < StoreWords);
-  buffer_in_range :
+  BufferInRange :
   assert property (@(posedge clk_i) disable iff (!rst_n)
     buffer_req |-> 32'(buffer_addr) < BufferDepth);
-  beats_in_line :
+  BeatsInLine :
   assert property (@(posedge clk_i) disable iff (!rst_n)
     frame_active_q |-> beat_count_q <= beats_q);
-  outputs_known :
+  OutputsKnown :
   assert property (@(posedge clk_i) disable iff (!rst_n) !$isunknown(
       {block_valid_o, geometry_error_o}
   ));
 
   // registered compares against the counters they were taken from
-  compares_current :
+  ComparesCurrent :
   assert property (@(posedge clk_i) disable iff (!rst_n)
     line_full_q == (beat_count_q == beats_q) &&
       at_last_beat_q == (beat_count_q == last_beat_q) &&
@@ -621,30 +621,30 @@ module gfbc_assembler
   end
 
   for (genvar slice = 0; slice < LaneSlices; slice++) begin : gen_beat_load_checks
-    beat_load_matches :
+    BeatLoadMatches :
     assert property (@(posedge clk_i) disable iff (!rst_n) beat_load_q[slice] == emit_beat);
   end
 
   for (genvar lane = 1; lane < Ppc; lane++) begin : gen_single_checks
-    single_copies_agree :
+    SingleCopiesAgree :
     assert property (@(posedge clk_i) disable iff (!rst_n) single_q[lane] == single_q[0]);
   end
 
   for (genvar column = 0; column < GatherCols; column++) begin : gen_gather_checks
-    gather_load_matches :
+    GatherLoadMatches :
     assert property (@(posedge clk_i) disable iff (!rst_n)
       gather_load_q[column] == (emit_q && position_q == position_t'(column >> PpcShift)));
-    gathered_select_matches :
+    GatheredSelectMatches :
     assert property (@(posedge clk_i) disable iff (!rst_n)
       complete |-> take_gathered_q[column] == (position_t'(column >> PpcShift) < position_q));
   end
 
   for (genvar column = 0; column < BlockCols; column++) begin : gen_block_checks
-    block_loads_match :
+    BlockLoadsMatch :
     assert property (@(posedge clk_i) disable iff (!rst_n)
       hold_load_q[column] == (complete && block_valid_q) &&
         block_load_q[column] == (hold_valid_q || complete));
-    block_selects_match :
+    BlockSelectsMatch :
     assert property (@(posedge clk_i) disable iff (!rst_n)
       complete || hold_valid_q |->
         take_current_q[column] == (position_t'(column >> PpcShift) == position_q) &&
@@ -652,7 +652,7 @@ module gfbc_assembler
   end
 
   for (genvar pixel = 0; pixel < EntryPixels; pixel++) begin : gen_mask_checks
-    write_mask_matches :
+    WriteMaskMatches :
     assert property (@(posedge clk_i) disable iff (!rst_n)
       store_beat |-> write_pixel_q[pixel] == ((EntryShift + 1)'(pixel / Ppc) == entry_slot));
   end
@@ -692,13 +692,13 @@ module gfbc_assembler
     end
   end
 
-  block_inside_window :
+  BlockInsideWindow :
   assert property (@(posedge clk_i) disable iff (!rst_n)
     block_valid_o |-> block_placement_q.column >= block_placement_q.x0 &&
       block_placement_q.column <= block_placement_q.x1 &&
       block_placement_q.row >= block_placement_q.y0 &&
       block_placement_q.row <= block_placement_q.y1);
-  block_address_matches :
+  BlockAddressMatches :
   assert property (@(posedge clk_i) disable iff (!rst_n)
     block_valid_o |-> 32'(block_o.addr) ==
       32'(block_placement_q.row) * Pitch + 32'(block_placement_q.column));

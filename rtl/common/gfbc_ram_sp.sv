@@ -176,7 +176,7 @@ module gfbc_ram_sp #(
 
   // assertions
 `ifndef SYNTHESIS
-  address_in_range :
+  AddressInRange :
   assert property (@(posedge clk_i) req_i |-> 32'(addr_i) < Depth);
 `endif
 

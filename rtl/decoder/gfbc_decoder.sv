@@ -322,31 +322,31 @@ module gfbc_decoder
   ScanOutputsIdleInReset :
   assert property (@(posedge clk_i) !rst_ni || !rst_n |-> !out_de_o && !out_hsync_o && !out_vsync_o);
 
-  beat_outside_sync :
+  BeatOutsideSync :
   assert property (@(posedge clk_i) disable iff (!rst_n)
       scan_de_i |-> !scan_hsync_i && !scan_vsync_i);
-  decode_aligned :
+  DecodeAligned :
   assert property (@(posedge clk_i) disable iff (!rst_n)
       decode_valid == timing_q[StageSelect-1].de);
-  handover_on_even_line :
+  HandoverOnEvenLine :
   assert property (@(posedge clk_i) disable iff (!rst_n) handover |-> !line_q[0]);
-  release_after_beats :
+  ReleaseAfterBeats :
   assert property (@(posedge clk_i) disable iff (!rst_n) release_row |-> line_active_q);
-  read_in_frame :
+  ReadInFrame :
   assert property (@(posedge clk_i) disable iff (!rst_n) read |-> frame_live_q && beat);
-  word_copies_agree :
+  WordCopiesAgree :
   assert property (@(posedge clk_i) disable iff (!rst_n)
       word_load_q == {WordSlices{word_load_q[0]}});
-  word_load_on_beat :
+  WordLoadOnBeat :
   assert property (@(posedge clk_i) disable iff (!rst_n)
       word_load_q[0] |-> timing_q[StageWord-1].de);
-  bottom_copies_agree :
+  BottomCopiesAgree :
   assert property (@(posedge clk_i) disable iff (!rst_n)
       timing_q[StageDecode-1].de |-> bottom_q == {BottomCopies{beat_q[StageDecode].bottom}});
-  lane_copies_agree :
+  LaneCopiesAgree :
   assert property (@(posedge clk_i) disable iff (!rst_n)
       lane_load_q == {Lanes{timing_q[StageSelect-1].de}});
-  lane_groups_agree :
+  LaneGroupsAgree :
   assert property (@(posedge clk_i) disable iff (!rst_n)
       timing_q[StageSelect-1].de |->
       lane_group_q == {Lanes{beat_q[StageSelect].offset[OffsetWidth-1:LaneShift]}});

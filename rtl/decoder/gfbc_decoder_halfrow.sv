@@ -155,9 +155,9 @@ module gfbc_decoder_halfrow
 `ifndef SYNTHESIS
   // disable iff samples rst_ni, which verilator takes for a synchronous use of the reset
   /* verilator lint_off SYNCASYNCNET */
-  fixed_latency :
+  FixedLatency :
   assert property (@(posedge clk_i) disable iff (!rst_ni) valid_i |-> ##Stages valid_o);
-  valid_only_after_input :
+  ValidOnlyAfterInput :
   assert property (@(posedge clk_i) disable iff (!rst_ni) valid_o |-> $past(valid_i, Stages));
 
   // reference decode, one pixel after the other in integer arithmetic
@@ -212,7 +212,7 @@ module gfbc_decoder_halfrow
   endfunction
 
   // a reserved mode decodes as a palette and is replaced by the fill color downstream
-  output_matches_reference :
+  OutputMatchesReference :
   assert property (@(posedge clk_i) disable iff (!rst_ni) valid_o |-> pixel_o == reference_half_row(
       $past(word_i, Stages), $past(bottom_i[0], Stages)
   ));

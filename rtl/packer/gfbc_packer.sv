@@ -113,33 +113,27 @@ module gfbc_packer
   // assertions
   // disable iff samples rst_n, which verilator takes for a synchronous use of the reset
   /* verilator lint_off SYNCASYNCNET */
-  results_paired :
-  assert property (@(posedge clk_i) disable iff (!rst_n) palette_valid_i == predict_valid_i)
-  else $error("gfbc_packer: palette and predictive results out of step");
+  ResultsPaired :
+  assert property (@(posedge clk_i) disable iff (!rst_n) palette_valid_i == predict_valid_i);
 
-  write_latency :
-  assert property (@(posedge clk_i) disable iff (!rst_n) palette_valid_i |-> ##Latency write_valid_o)
-  else $error("gfbc_packer: word missing");
+  WriteLatency :
+  assert property (@(posedge clk_i) disable iff (!rst_n) palette_valid_i |-> ##Latency write_valid_o);
 
-  write_origin :
+  WriteOrigin :
   assert property (@(posedge clk_i) disable iff (!rst_n) write_valid_o |-> $past(
       palette_valid_i, Latency
-  ))
-  else $error("gfbc_packer: word without a result");
+  ));
 
-  decision_copies_agree :
+  DecisionCopiesAgree :
   assert property (@(posedge clk_i) disable iff (!rst_n)
-    decide_valid_q |-> palette_wins_q == {Slices{palette_q.error <= predict_q.error}})
-  else $error("gfbc_packer: mode decision copies disagree");
+    decide_valid_q |-> palette_wins_q == {Slices{palette_q.error <= predict_q.error}});
 
-  mode_legal :
+  ModeLegal :
   assert property (@(posedge clk_i) disable iff (!rst_n)
-    write_valid_o |-> (write_o.data[WordWidth-1:WordWidth-2] inside {ModePalette, ModePredict}))
-  else $error("gfbc_packer: reserved mode written");
+    write_valid_o |-> (write_o.data[WordWidth-1:WordWidth-2] inside {ModePalette, ModePredict}));
 
-  write_known :
-  assert property (@(posedge clk_i) disable iff (!rst_n) write_valid_o |-> !$isunknown(write_o))
-  else $error("gfbc_packer: word has unknown bits");
+  WriteKnown :
+  assert property (@(posedge clk_i) disable iff (!rst_n) write_valid_o |-> !$isunknown(write_o));
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

@@ -337,29 +337,24 @@ module gfbc_predict
   // assertions
   // disable iff samples rst_n, which verilator takes for a synchronous use of the reset
   /* verilator lint_off SYNCASYNCNET */
-  block_spacing :
-  assert property (@(posedge clk_i) disable iff (!rst_n) block_valid_i |=> !block_valid_i)
-  else $error("gfbc_predict: blocks closer than 2 clocks");
+  BlockSpacing :
+  assert property (@(posedge clk_i) disable iff (!rst_n) block_valid_i |=> !block_valid_i);
 
-  result_latency :
+  ResultLatency :
   assert property (@(posedge clk_i) disable iff (!rst_n)
-    block_valid_i |-> ##PredictLatency result_valid_o)
-  else $error("gfbc_predict: result missing");
+    block_valid_i |-> ##PredictLatency result_valid_o);
 
-  result_origin :
+  ResultOrigin :
   assert property (@(posedge clk_i) disable iff (!rst_n) result_valid_o |-> $past(
       block_valid_i, PredictLatency
-  ))
-  else $error("gfbc_predict: result without a block");
+  ));
 
-  result_known :
-  assert property (@(posedge clk_i) disable iff (!rst_n) result_valid_o |-> !$isunknown(result_o))
-  else $error("gfbc_predict: result has unknown bits");
+  ResultKnown :
+  assert property (@(posedge clk_i) disable iff (!rst_n) result_valid_o |-> !$isunknown(result_o));
 
-  flat_block_exact :
+  FlatBlockExact :
   assert property (@(posedge clk_i) disable iff (!rst_n)
-    result_valid_o && (result_o.step == '0) |-> (result_o.error == '0))
-  else $error("gfbc_predict: flat block with nonzero error");
+    result_valid_o && (result_o.step == '0) |-> (result_o.error == '0));
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

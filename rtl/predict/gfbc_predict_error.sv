@@ -142,13 +142,11 @@ module gfbc_predict_error
   // assertions
   // disable iff samples rst_ni, which verilator takes for a synchronous use of the reset
   /* verilator lint_off SYNCASYNCNET */
-  output_latency :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) valid_i |-> ##Latency valid_o)
-  else $error("gfbc_predict_error: output missing");
+  OutputLatency :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) valid_i |-> ##Latency valid_o);
 
-  output_known :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) valid_o |-> !$isunknown(error_o))
-  else $error("gfbc_predict_error: error has unknown bits");
+  OutputKnown :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) valid_o |-> !$isunknown(error_o));
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

@@ -232,11 +232,11 @@ module gfbc_top
     ) |-> !fetch_valid;
   endproperty
 
-  fetch_held_a :
+  FetchHeld :
   assert property (fetch_held_p);
-  encoder_aligned_a :
+  EncoderAligned :
   assert property (encoder_aligned_p);
-  no_fetch_after_reset_a :
+  NoFetchAfterReset :
   assert property (no_fetch_after_reset_p);
   /* verilator lint_on SYNCASYNCNET */
 `endif
