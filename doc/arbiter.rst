@@ -52,7 +52,8 @@ Ports
    * - ``data_o``
      - out
      - ``fetch_data_t``
-     - bank, word index within the command and read data
+     - bank, word index within the command and read data, defined only while
+       ``data_valid_o`` is high
    * - ``mem_req_o``
      - out
      - ``mem_req_t``
@@ -76,11 +77,26 @@ An empty FIFO shows the word being pushed as its head, so a word that arrives
 while the FIFO is empty and the register is free passes through in the same
 clock and reaches the memory port one clock after it arrives.
 
+The storage is split into slices of at most 48 bits (four slices of 37, 37,
+37 and 35 bits at the default). Each slice has its own one-hot write select and
+one-hot read select in flip-flops, decoded in the clock before from the next
+pointers, so that no enable or select loads more than one slice. An entry
+slice loads when a word is pushed and its write select is set. The read select
+is all zero while the FIFO is empty, and the head is then the word being
+pushed, formed as an AND-OR of the entries and the input word.
+
 The storage enables depend only on the word's arrival and the count at the
 start of the clock. ``mem_rsp_i.ready`` arrives late in the clock (3.75 ns of
-the 12.5 ns period are given to the input) and drives only the FIFO read
-pointer and count, the request register, the fetch slot counters and the first
-read tracking stage.
+the 12.5 ns period are given to the input) and drives only the FIFO pointers,
+count and read selects, the request register, the fetch slot counters and the
+first read tracking stage. The write data field of the request register loads
+in four slices of 32 bits. Each slice has its own copy of the FIFO pop, formed
+from its own copy of the idle flag of the request register, so ``ready``
+reaches the 128 data flip-flops through four gates.
+
+Synthesis keeps every copy of a select or flag, because each copy is written by
+its own ``always_ff`` block with the ``keep`` attribute. Assertions check that
+the copies agree.
 
 The FIFO depth counts every word accepted and not yet taken by the memory,
 including a write held in the request register. A word that arrives while that
@@ -160,7 +176,9 @@ Read tracking and drop marking
 A taken read enters a two-stage shift register of records (valid, bank, word
 index, dropped). The memory returns the data with ``rvalid`` in the clock the
 record reaches the second stage. The data is registered, so ``data_valid_o``
-follows the take by three clocks.
+follows the take by three clocks. The data register has no load enable and
+takes the second stage and ``rdata`` in every clock, so ``rvalid`` drives only
+the valid flip-flop.
 
 .. list-table::
    :header-rows: 1

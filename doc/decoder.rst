@@ -114,7 +114,9 @@ side may access its RAM:
      - reads of the beats of the row's lines
 
 A RAM write needs the fill state and a RAM read needs the scan state or the
-handover clock, and both are asserted.
+handover clock, and both are asserted. The bank of a read is registered with
+the read as four copies, each selecting 32 bits of the word between the two
+banks' read data.
 
 Fetch and release
 ~~~~~~~~~~~~~~~~~
@@ -139,11 +141,12 @@ When a bank is abandoned while its command is presented but not taken, the
 command cannot be withdrawn. The bank is marked stale, and when the command is
 taken the bank is cancelled once more in the following clock.
 
-Arriving words are registered for one clock before they are written. A word is
-written at its word index only while the bank is in fill, its current command
-has been taken, and fewer than BPR words have arrived. The count of arrived
-words per bank is kept, and the words below the count are valid because words
-arrive in order.
+Arriving words are registered for one clock before they are written. The word
+register has no load enable, and the registered valid alone decides whether the
+word is written. A word is written at its word index only while the bank is in
+fill, its current command has been taken, and fewer than BPR words have
+arrived. The count of arrived words per bank is kept, and the words below the
+count are valid because words arrive in order.
 
 Handover and underrun
 ~~~~~~~~~~~~~~~~~~~~~

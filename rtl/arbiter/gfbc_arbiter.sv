@@ -33,6 +33,10 @@ module gfbc_arbiter
   localparam int unsigned CountWidth = $clog2(FifoDepth + 1);
   localparam int unsigned TrackStages = 2;
 
+  // copies of the write data load, one for every slice of the word
+  localparam int unsigned WordSlices = 4;
+  localparam int unsigned WordSliceWidth = WordWidth / WordSlices;
+
   typedef logic [CountWidth-1:0] count_t;
   typedef logic [BlockCoordWidth-1:0] word_index_t;
 
@@ -54,6 +58,8 @@ module gfbc_arbiter
   logic request_write_q;
   mem_addr_t request_addr_q;
   word_t request_wdata_q;
+  logic [WordSlices-1:0] wdata_idle_q;
+  logic [WordSlices-1:0] wdata_load;
   logic read_bank_q;
   word_index_t read_word_q;
   logic read_dropped_q;
@@ -235,9 +241,27 @@ module gfbc_arbiter
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (fifo_pop) begin
-      request_wdata_q <= fifo_head.data;
+  // write data
+  // Each slice loads under its own copy of the pop, built from a copy of the idle request
+  // register, so that the late ready input reaches only a few gates.
+  for (genvar slice = 0; slice < WordSlices; slice++) begin : gen_wdata
+    localparam int unsigned Low = slice * WordSliceWidth;
+
+    (* keep *)
+    always_ff @(posedge clk_i or negedge rst_n) begin
+      if (!rst_n) begin
+        wdata_idle_q[slice] <= 1'b1;
+      end else if (request_free) begin
+        wdata_idle_q[slice] <= !(fifo_pop || read_load);
+      end
+    end
+
+    assign wdata_load[slice] = write_waiting && (wdata_idle_q[slice] || mem_rsp_i.ready);
+
+    always_ff @(posedge clk_i) begin
+      if (wdata_load[slice]) begin
+        request_wdata_q[Low+:WordSliceWidth] <= fifo_head.data[Low+:WordSliceWidth];
+      end
     end
   end
 
@@ -280,12 +304,12 @@ module gfbc_arbiter
     end
   end
 
+  // The data register loads in every clock and is read only where data_valid_q marks it, so
+  // rvalid reaches a single flop.
   always_ff @(posedge clk_i) begin
-    if (return_live) begin
-      data_q.bank <= track_q[1].bank;
-      data_q.word <= track_q[1].word;
-      data_q.data <= mem_rsp_i.rdata;
-    end
+    data_q.bank <= track_q[1].bank;
+    data_q.word <= track_q[1].word;
+    data_q.data <= mem_rsp_i.rdata;
   end
 
   assign data_valid_o = data_valid_q && !cancel_i[data_q.bank];
@@ -326,6 +350,10 @@ module gfbc_arbiter
 
   RequestIdleInReset :
   assert property (@(posedge clk_i) !rst_ni || !rst_n |-> !mem_req_o.valid);
+
+  WdataCopiesAgree :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+    wdata_idle_q == {WordSlices{!request_valid_q}} && wdata_load == {WordSlices{fifo_pop}});
 
   FetchClosedAfterReset :
   assert property (@(posedge clk_i) disable iff (!rst_n) !$past(rst_n) |-> !fetch_ready_o);

@@ -37,6 +37,10 @@ module gfbc_decoder_cache
   localparam mem_addr_t RowStep = mem_addr_t'(Pitch);
   localparam mem_addr_t PairStep = mem_addr_t'(2 * Pitch);
 
+  // copies of the bank select of the read word
+  localparam int unsigned WordSlices = 4;
+  localparam int unsigned WordSliceWidth = WordWidth / WordSlices;
+
   typedef logic [BlockCoordWidth-1:0] word_count_t;
   typedef logic [CacheAddrWidth-1:0] cache_addr_t;
 
@@ -46,45 +50,45 @@ module gfbc_decoder_cache
     BankScan
   } bank_state_e;
 
-  bank_state_e [RowBanks-1:0] state_q;
-  bank_state_e [RowBanks-1:0] state_d;
-  word_count_t [RowBanks-1:0] count_q;
-  word_count_t [RowBanks-1:0] count_d;
-  mem_addr_t   [RowBanks-1:0] base_q;
-  mem_addr_t   [RowBanks-1:0] base_d;
-  logic        [RowBanks-1:0] pending_q;
-  logic        [RowBanks-1:0] pending_d;
-  logic        [RowBanks-1:0] taken_q;
-  logic        [RowBanks-1:0] taken_d;
-  logic        [RowBanks-1:0] stale_q;
-  logic        [RowBanks-1:0] stale_d;
-  word_count_t                blocks_q;
+  bank_state_e [  RowBanks-1:0] state_q;
+  bank_state_e [  RowBanks-1:0] state_d;
+  word_count_t [  RowBanks-1:0] count_q;
+  word_count_t [  RowBanks-1:0] count_d;
+  mem_addr_t   [  RowBanks-1:0] base_q;
+  mem_addr_t   [  RowBanks-1:0] base_d;
+  logic        [  RowBanks-1:0] pending_q;
+  logic        [  RowBanks-1:0] pending_d;
+  logic        [  RowBanks-1:0] taken_q;
+  logic        [  RowBanks-1:0] taken_d;
+  logic        [  RowBanks-1:0] stale_q;
+  logic        [  RowBanks-1:0] stale_d;
+  word_count_t                  blocks_q;
 
-  logic                       data_valid_q;
-  fetch_data_t                data_q;
+  logic                         data_valid_q;
+  fetch_data_t                  data_q;
 
-  logic                       fetch_valid_q;
-  fetch_cmd_t                 fetch_q;
-  logic        [RowBanks-1:0] cancel_q;
-  logic                       underrun_q;
-  logic                       read_bank_q;
+  logic                         fetch_valid_q;
+  fetch_cmd_t                   fetch_q;
+  logic        [  RowBanks-1:0] cancel_q;
+  logic                         underrun_q;
+  logic        [WordSlices-1:0] read_bank_q;
 
-  logic        [RowBanks-1:0] handover;
-  logic        [RowBanks-1:0] release_bank;
-  logic        [RowBanks-1:0] incomplete;
-  logic        [RowBanks-1:0] abandon;
-  logic        [RowBanks-1:0] presented;
-  logic        [RowBanks-1:0] stale_cancel;
-  logic        [RowBanks-1:0] cancel;
-  logic        [RowBanks-1:0] candidate;
-  logic        [RowBanks-1:0] write;
-  logic        [RowBanks-1:0] read;
-  logic                       fetch_accept;
-  logic                       output_free;
-  logic                       load;
-  logic                       load_bank;
-  word_count_t                frame_blocks;
-  word_t       [RowBanks-1:0] bank_rdata;
+  logic        [  RowBanks-1:0] handover;
+  logic        [  RowBanks-1:0] release_bank;
+  logic        [  RowBanks-1:0] incomplete;
+  logic        [  RowBanks-1:0] abandon;
+  logic        [  RowBanks-1:0] presented;
+  logic        [  RowBanks-1:0] stale_cancel;
+  logic        [  RowBanks-1:0] cancel;
+  logic        [  RowBanks-1:0] candidate;
+  logic        [  RowBanks-1:0] write;
+  logic        [  RowBanks-1:0] read;
+  logic                         fetch_accept;
+  logic                         output_free;
+  logic                         load;
+  logic                         load_bank;
+  word_count_t                  frame_blocks;
+  word_t       [  RowBanks-1:0] bank_rdata;
 
   assign frame_blocks = word_count_t'((width_i + SizeWidth'(BlockCols - 1)) >> $clog2(BlockCols));
 
@@ -97,10 +101,10 @@ module gfbc_decoder_cache
     end
   end
 
+  // The word register loads in every clock without an enable, because data_valid_q alone
+  // decides whether the word is written to a bank.
   always_ff @(posedge clk_i) begin
-    if (data_valid_i) begin
-      data_q <= data_i;
-    end
+    data_q <= data_i;
   end
 
   // scan side events
@@ -229,7 +233,6 @@ module gfbc_decoder_cache
       fetch_q       <= '0;
       cancel_q      <= '0;
       underrun_q    <= 1'b0;
-      read_bank_q   <= 1'b0;
     end else begin
       if (load) begin
         fetch_valid_q <= 1'b1;
@@ -239,9 +242,8 @@ module gfbc_decoder_cache
       end else if (fetch_accept) begin
         fetch_valid_q <= 1'b0;
       end
-      cancel_q    <= cancel;
-      underrun_q  <= handover_i && incomplete[scan_bank_i];
-      read_bank_q <= scan_bank_i;
+      cancel_q   <= cancel;
+      underrun_q <= handover_i && incomplete[scan_bank_i];
     end
   end
 
@@ -270,52 +272,69 @@ module gfbc_decoder_cache
     );
   end
 
-  assign word_o = bank_rdata[read_bank_q];
+  // read word, one bank select for every slice
+  for (genvar slice = 0; slice < WordSlices; slice++) begin : gen_word
+    localparam int unsigned Low = slice * WordSliceWidth;
+
+    (* keep *)
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        read_bank_q[slice] <= 1'b0;
+      end else begin
+        read_bank_q[slice] <= scan_bank_i;
+      end
+    end
+
+    assign word_o[Low+:WordSliceWidth] = bank_rdata[read_bank_q[slice]][Low+:WordSliceWidth];
+  end
 
   // assertions
 `ifndef SYNTHESIS
   // disable iff samples rst_ni, which verilator takes for a synchronous use of the reset
   /* verilator lint_off SYNCASYNCNET */
   for (genvar bank = 0; bank < RowBanks; bank++) begin : gen_bank_checks
-    write_by_fill_side :
+    WriteByFillSide :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         write[bank] |-> state_q[bank] == BankFill && !read[bank]);
-    read_by_scan_side :
+    ReadByScanSide :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         read[bank] |-> state_q[bank] == BankScan || handover[bank]);
-    words_in_order :
+    WordsInOrder :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         write[bank] |-> data_q.word == count_q[bank]);
-    count_in_row :
+    CountInRow :
     assert property (@(posedge clk_i) disable iff (!rst_ni) count_q[bank] <= blocks_q);
-    handover_of_filled_bank :
+    HandoverOfFilledBank :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         handover[bank] |-> state_q[bank] == BankFill);
-    release_of_scanned_bank :
+    ReleaseOfScannedBank :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         release_bank[bank] |-> state_q[bank] == BankScan);
-    accept_for_filled_bank :
+    AcceptForFilledBank :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         fetch_accept && presented[bank] && !stale_q[bank] && !frame_start_i && !handover[bank]
         |-> state_q[bank] == BankFill && !taken_q[bank]);
-    no_command_beside_cancel :
+    NoCommandBesideCancel :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         load && load_bank == bank[0] |-> !cancel[bank]);
-    stale_only_presented :
+    StaleOnlyPresented :
     assert property (@(posedge clk_i) disable iff (!rst_ni) stale_q[bank] |-> presented[bank]);
   end
 
   logic fetch_stall;
   assign fetch_stall = fetch_valid_o && !fetch_ready_i;
 
-  command_held :
+  CommandHeld :
   assert property (@(posedge clk_i) disable iff (!rst_ni) fetch_stall |=> fetch_valid_o);
-  command_unchanged :
+  CommandUnchanged :
   assert property (@(posedge clk_i) disable iff (!rst_ni) fetch_stall |=> $stable(fetch_o));
-  command_count :
+  CommandCount :
   assert property (@(posedge clk_i) disable iff (!rst_ni) fetch_valid_o |-> fetch_o.count != '0);
-  read_in_row :
+  ReadInRow :
   assert property (@(posedge clk_i) disable iff (!rst_ni) read_i |-> 32'(column_i) < Pitch);
+  ReadBankCopiesAgree :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      read_bank_q == {WordSlices{read_bank_q[0]}});
 
   // one command per row
   logic [RowBanks-1:0] requested_q;
@@ -335,10 +354,10 @@ module gfbc_decoder_cache
   end
 
   for (genvar bank = 0; bank < RowBanks; bank++) begin : gen_row_checks
-    command_once_per_row :
+    CommandOncePerRow :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         load && load_bank == bank[0] |-> !requested_q[bank]);
-    read_of_stored_word :
+    ReadOfStoredWord :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         read[bank] |-> column_i < SizeWidth'(count_q[bank]));
   end
