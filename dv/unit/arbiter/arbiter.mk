@@ -3,8 +3,9 @@
 ARBITER_BUILD := $(or $(BUILD),build)/unit/arbiter
 ARBITER_DEPTHS := 4 16
 ARBITER_SEEDS := 1 2 3
-ARBITER_SOURCES := rtl/common/gfbc_pkg.sv rtl/common/gfbc_fifo.sv rtl/arbiter/gfbc_arbiter.sv \
-	dv/unit/arbiter/tb_arbiter.sv
+ARBITER_TB := dv/unit/arbiter/tb_arbiter.sv
+ARBITER_SOURCES := rtl/common/common.f rtl/arbiter/arbiter.f \
+	$(wildcard rtl/common/*.sv rtl/arbiter/*.sv) $(ARBITER_TB)
 ARBITER_VFLAGS := --binary --timing --assert --x-initial unique --x-assign unique \
 	--timescale 1ns/1ps -Wno-fatal -O2 --top-module tb_arbiter
 
@@ -13,8 +14,9 @@ ARBITER_VFLAGS := --binary --timing --assert --x-initial unique --x-assign uniqu
 
 $(ARBITER_BUILD)/depth%/Vtb_arbiter: $(ARBITER_SOURCES)
 	@mkdir -p $(@D)
-	verilator $(ARBITER_VFLAGS) -GFIFO_DEPTH=$* -j 4 --Mdir $(@D) -o Vtb_arbiter \
-		$(ARBITER_SOURCES) > $(@D)/build.log 2>&1 || { tail -n 30 $(@D)/build.log; exit 1; }
+	verilator $(ARBITER_VFLAGS) -GFIFO_DEPTH=$* -j $(or $(JOBS),4) --Mdir $(@D) -o Vtb_arbiter \
+		-f rtl/common/common.f -f rtl/arbiter/arbiter.f $(ARBITER_TB) \
+		> $(@D)/build.log 2>&1 || { tail -n 30 $(@D)/build.log; exit 1; }
 
 test-arbiter: $(foreach depth,$(ARBITER_DEPTHS),$(ARBITER_BUILD)/depth$(depth)/Vtb_arbiter)
 	@passed=0; failed=0; \

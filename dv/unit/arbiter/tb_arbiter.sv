@@ -17,6 +17,9 @@ module tb_arbiter
   localparam int unsigned MaxCount = 12;
   localparam int unsigned MaxErrors = 20;
 
+  // clocks in which the unit stays in reset after rst_n rises
+  localparam int unsigned ResetLag = 1;
+
   typedef enum int unsigned {
     ReadyAlways,
     ReadyOneInEight,
@@ -49,18 +52,32 @@ module tb_arbiter
   // clock and reset
   logic clk = 1'b0;
   logic rst_n;
-  logic power_on_n;
+  logic power_on_n = 1'b1;
+  logic started = 1'b0;
   logic test_reset_n = 1'b1;
 
   always #5 clk = !clk;
 
+  // Checks start after the first clock edge of the power-on reset. A reset stage whose random
+  // initial value is zero sees no falling edge of rst_n, so in simulation its unit is cleared
+  // only at that edge, although the clear is a level in silicon.
   initial begin
-    power_on_n = 1'b1;
     #1 power_on_n = 1'b0;
-    #30 power_on_n = 1'b1;
+    #5 started = 1'b1;
+    #25 power_on_n = 1'b1;
   end
 
   assign rst_n = power_on_n && test_reset_n;
+
+  logic [ResetLag-1:0] reset_release = '0;
+  logic                unit_rst_n;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) reset_release <= '0;
+    else reset_release <= ResetLag'({reset_release, 1'b1});
+  end
+
+  assign unit_rst_n = reset_release[ResetLag-1];
 
   // design under test
   logic                write_valid = 1'b0;
@@ -107,12 +124,12 @@ module tb_arbiter
     end
   end
 
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !started)
       mem_req.valid && !mem_rsp.ready |=> mem_req == $past(
       mem_req
   ));
-  assert property (@(posedge clk) !rst_n |-> !mem_req.valid);
-  assert property (@(posedge clk) !rst_n |-> !data_valid);
+  assert property (@(posedge clk) started && !unit_rst_n |-> !mem_req.valid);
+  assert property (@(posedge clk) started && !unit_rst_n |-> !data_valid);
 
   // stimulus settings
   ready_mode_e       ready_mode = ReadyAlways;
@@ -216,12 +233,13 @@ module tb_arbiter
   endfunction
 
   // checks of the clock that ends at this edge, then stimulus for the next one
-  always @(posedge clk) begin
+  always @(posedge clk iff started) begin
     logic write_taken;
     logic read_taken;
     logic accepted;
     logic dropped;
     logic read_present;
+    logic reset_ends;
     record_t expected;
 
     clock++;
@@ -230,6 +248,7 @@ module tb_arbiter
     write_taken  = rst_n && mem_req.valid && mem_req.write && mem_rsp.ready;
     read_taken   = rst_n && mem_req.valid && !mem_req.write && mem_rsp.ready;
     read_present = mem_req.valid && !mem_req.write;
+    reset_ends   = rst_n && reset_release == ResetLag'((1 << (ResetLag - 1)) - 1);
 
     // frame memory
     return_valid[1] <= return_valid[0];
@@ -240,9 +259,11 @@ module tb_arbiter
       fail($sformatf("address %0d out of range", mem_req.addr));
     else if (write_taken) memory[mem_req.addr] = mem_req.wdata;
 
-    if (!rst_n) begin
+    if (!unit_rst_n) begin
       if (mem_req.valid) fail("request valid in reset");
       if (fetch_valid && fetch_ready) fail("fetch command accepted in reset");
+      if (data_valid) fail("data valid in reset");
+      if (mem_rsp.rvalid) stale_returns++;
 
       // a word dropped just before reset has its overrun pulse cleared
       if (dropped_before) overruns_expected--;
@@ -401,7 +422,7 @@ module tb_arbiter
 
     // packer stand-in
     write_valid <= 1'b0;
-    if (clock <= write_burst_end || ($urandom % 100) < write_percent || !test_reset_n) begin
+    if (clock <= write_burst_end || ($urandom % 100) < write_percent || reset_ends) begin
       write_t next_write;
       sequence_number++;
       next_write.addr = mem_addr_t'($urandom % Words);
@@ -412,7 +433,7 @@ module tb_arbiter
 
     // decoder stand-in, commands held until accepted
     cancel <= '0;
-    if (!rst_n) begin
+    if (!unit_rst_n) begin
       fetch_valid <= 1'b0;
     end else if (!fetch_valid || fetch_ready) begin
       fetch_valid <= 1'b0;
@@ -431,8 +452,8 @@ module tb_arbiter
       if (($urandom % 1000) < cancel_per_mille) cancel[b] <= 1'b1;
     end
 
-    // a command and a word in the first clock after a test reset
-    if (!test_reset_n) begin
+    // a command and a word in the first clock after reset
+    if (reset_ends) begin
       command_t command;
       do command = random_command(); while (command.count == 0);
       fetch_valid <= 1'b1;
@@ -541,6 +562,7 @@ module tb_arbiter
     memory[address] = initial_word(address);
     $display("tb_arbiter: FIFO depth %0d, seed %0d", FIFO_DEPTH, seed);
 
+    wait (started);
     while (!power_on_n) step();
     repeat (2) step();
 

@@ -19,6 +19,9 @@ module tb_decoder
   localparam int unsigned Words = Pitch * Rows;
   localparam int unsigned MaxErrors = 20;
 
+  // clocks in which the unit stays in reset after rst_n rises
+  localparam int unsigned ResetLag = 1;
+
   // reaction windows after the event, in clocks
   localparam int unsigned CancelWindow = 4;
   localparam int unsigned UnderrunWindow = 4;
@@ -55,18 +58,33 @@ module tb_decoder
   // clock and reset
   logic clk = 1'b0;
   logic rst_n;
-  logic power_on_n;
+  logic power_on_n = 1'b1;
+  logic started = 1'b0;
   logic test_reset_n = 1'b1;
 
   always #5 clk = !clk;
 
+  // Checks start after the first clock edge of the power-on reset. A reset stage whose random
+  // initial value is zero sees no falling edge of rst_n, so in simulation its unit is cleared
+  // only at that edge, although the clear is a level in silicon.
   initial begin
-    power_on_n = 1'b1;
     #1 power_on_n = 1'b0;
-    #30 power_on_n = 1'b1;
+    #5 started = 1'b1;
+    #25 power_on_n = 1'b1;
   end
 
   assign rst_n = power_on_n && test_reset_n;
+
+  // the scoreboard and the fetch stand-in leave reset with the unit
+  logic [ResetLag-1:0] reset_release = '0;
+  logic                unit_rst_n;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) reset_release <= '0;
+    else reset_release <= ResetLag'({reset_release, 1'b1});
+  end
+
+  assign unit_rst_n = reset_release[ResetLag-1];
 
   // design under test
   scan_settings_t           settings = '0;
@@ -119,7 +137,7 @@ module tb_decoder
       .Words(Words)
   ) u_fetch (
       .clk_i         (clk),
-      .rst_ni        (rst_n),
+      .rst_ni        (unit_rst_n),
       .fetch_valid_i (fetch_valid),
       .fetch_ready_o (fetch_ready),
       .fetch_i       (fetch),
@@ -375,8 +393,8 @@ module tb_decoder
   endfunction
 
   // scoreboard, from the port values of each clock
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always @(posedge clk or negedge unit_rst_n) begin
+    if (!unit_rst_n) begin
       vsync_previous = 1'b0;
       hsync_previous = 1'b0;
       frame_start_q = 1'b0;
@@ -483,16 +501,14 @@ module tb_decoder
   end
 
   // output timing and pixels
-  logic [2:0] history         [ScanLatency];
-  logic       checking = 1'b0;
+  logic [2:0] history[ScanLatency];
 
-  always @(posedge clk) begin
-    if (!power_on_n) checking <= 1'b1;
-    if (!rst_n) begin
+  always @(posedge clk iff started) begin
+    if (!unit_rst_n) begin
       if (out_de || out_hsync || out_vsync) fail("scan outputs high in reset");
       foreach (history[i]) history[i] <= '0;
       beats_expected.delete();
-    end else if (checking) begin
+    end else begin
       if ({out_de, out_hsync, out_vsync} != history[ScanLatency-1])
         fail($sformatf(
              "out de, hsync, vsync %b, expected %b",
@@ -683,7 +699,10 @@ module tb_decoder
     test_reset_n <= 1'b0;
     settings <= next;
     fork
-      u_scan.vsync_rise();
+      begin
+        u_scan.idle(ResetLag);
+        u_scan.vsync_rise();
+      end
       begin
         @(posedge clk);
         test_reset_n <= 1'b1;
@@ -715,6 +734,7 @@ module tb_decoder
     $display("tb_decoder: PPC %0d, max width %0d, max height %0d, seed %0d", PPC, MAX_WIDTH,
              MAX_HEIGHT, seed);
 
+    wait (started);
     while (!power_on_n) @(posedge clk);
     u_scan.idle(4);
 
@@ -794,10 +814,11 @@ module tb_decoder
   end
 
   // fetch handshake and reset
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!unit_rst_n || !started)
       fetch_valid && !fetch_ready |=> fetch_valid && $stable(
       fetch
   ));
-  assert property (@(posedge clk) !rst_n |-> !fetch_valid && cancel == '0 && !underrun);
+  assert property (@(posedge clk)
+      started && !unit_rst_n |-> !fetch_valid && cancel == '0 && !underrun);
 
 endmodule

@@ -17,6 +17,9 @@ module tb_palette
   localparam int unsigned BlockBits = $bits(block_t);
   localparam int unsigned ResultBits = $bits(palette_result_t);
 
+  // clocks in which the unit stays in reset after rst_n rises
+  localparam int unsigned ResetLag = 1;
+
   // clock and reset
   logic clk = 1'b0;
   logic rst_n = 1'b1;
@@ -25,6 +28,16 @@ module tb_palette
   always #6.25 clk = ~clk;
 
   always @(posedge clk) cycle <= cycle + 1;
+
+  logic [ResetLag-1:0] reset_release = '0;
+  logic                unit_rst_n;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) reset_release <= '0;
+    else reset_release <= ResetLag'({reset_release, 1'b1});
+  end
+
+  assign unit_rst_n = reset_release[ResetLag-1];
 
   // design under test
   logic            block_valid;
@@ -108,7 +121,7 @@ module tb_palette
 
   // monitor
   always @(posedge clk) begin
-    if (checking && !rst_n) begin
+    if (checking && !unit_rst_n) begin
       dropped += issued.size();
       issued.delete();
       tapped.delete();
@@ -161,7 +174,9 @@ module tb_palette
     block_number <= n;
   endtask
 
-  // blocks offered while in reset must never come out
+  // Blocks offered while in reset must never come out, including one in each clock the unit
+  // still spends in reset after rst_n rises. The task returns at the edge that ends the last of
+  // those clocks, so that the caller drives the first clock after reset.
   task automatic reset_pulse(input int length);
     @(negedge clk);
     rst_n = 1'b0;
@@ -172,6 +187,11 @@ module tb_palette
     end
     @(posedge clk);
     rst_n <= 1'b1;
+    for (int i = 0; i < ResetLag; i++) begin
+      block_valid <= 1'b1;
+      block <= block_t'(blocks[length+i]);
+      @(posedge clk);
+    end
     block_valid <= 1'b0;
   endtask
 
@@ -204,6 +224,7 @@ module tb_palette
         else begin
           @(posedge clk);
           rst_n <= 1'b1;
+          repeat (ResetLag) @(posedge clk);
         end
         for (int i = 0; i < gap; i++) idle_clock();
       end else begin
@@ -237,15 +258,16 @@ module tb_palette
 
   // assertions
   property p_quiet_in_reset;
-    @(posedge clk) checking && !rst_n |-> !tap_valid && !result_valid;
+    @(posedge clk) checking && !unit_rst_n |-> !tap_valid && !result_valid;
   endproperty
 
   property p_tap_before_result;
-    @(posedge clk) disable iff (!rst_n || !checking) tap_valid |-> ##PredictLatency result_valid;
+    @(posedge clk) disable iff (!unit_rst_n || !checking)
+        tap_valid |-> ##PredictLatency result_valid;
   endproperty
 
   property p_result_spacing;
-    @(posedge clk) disable iff (!rst_n || !checking) result_valid |=> !result_valid;
+    @(posedge clk) disable iff (!unit_rst_n || !checking) result_valid |=> !result_valid;
   endproperty
 
   a_quiet_in_reset :
