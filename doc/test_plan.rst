@@ -256,7 +256,13 @@ Test cases
      - one full 2560x1600 frame with ready low one clock in eight
    * - ``gls_small``
      - ``ppc4_i3``
-     - the small frame that ``make gls`` also runs on the netlist
+     - the small frame that ``make gls`` ran on the netlist before
+       ``gls_reset_ready``
+   * - ``gls_reset_ready``
+     - ``ppc4_i3``
+     - the case that ``make gls`` runs on the netlist: two small frames with
+       ready low one clock in eight and a reset while a held write is
+       presented
    * - cases from a random campaign (``overrun_exact_count``,
        ``narrow_widths_ppc2``, ``narrow_widths_ppc4``,
        ``scan_de_gaps_tight_blanking``, ``frame_size_clamped``,
