@@ -55,29 +55,37 @@ The default build is the one shipped. The testbench runs six builds.
 
 ## Running the checks
 
-The checks need Verilator, slang, Yosys with SymbiYosys and Python 3 with
-NumPy, all on the rtl-flow machines. `make test` installs SciPy into
-`build/venv` itself. The test command is
+The checks need Verilator 5.052, slang 11.0.0, Yosys 0.69 with yosys-abc,
+SymbiYosys 0.68 with Yices 2.7.0, verible-verilog-format (development line of
+2026-06-09), GNU Make 4.4, gcc and g++ 12.4, and Python 3.11 with NumPy 2.4.
+`make python` creates `build/venv` and installs NumPy and SciPy there (SciPy
+1.17.1 when the figures below were taken). `make gls` also needs Icarus
+Verilog 13.0, and `make synth`, `make place` and `make pnr` need OpenROAD
+26Q2 with OpenROAD-flow-scripts in `$FLOW_HOME` and the IHP SG13G2 PDK in
+`$PDK_ROOT`. `.ci/run` installs make, gcc, g++, perl, python3 and
+python3-venv with apt-get when one is missing, checks that the EDA tools are
+present and prints their versions, and never installs those from apt, whose
+packages are older. The test command is
 
 ```
 make lint elab test formal mutants-ci coverage
 ```
 
-and `.ci/run` runs exactly these targets.
+and `.ci/run` runs exactly these targets after `make python`.
 
 | target | what it does |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang `-Wextra` on `gfbc_top` at the default build |
+| `make lint` | Verible's format check on every RTL file, then Verilator `-Wall` and slang `-Wextra` on `gfbc_top` at the default build |
 | `make elab` | Yosys reads the whole design and fails on a latch, a loop, an undriven or multiply driven net |
 | `make test` | the model's self-test, the palette, arbiter and decoder testbenches, every top-level case in `dv/tests/cases` on six builds, the register header check and the quality measurements, from random initial state with assertions on |
-| `make formal` | SymbiYosys proofs of the write FIFO and the arbiter |
+| `make formal` | SymbiYosys proofs of the write FIFO, the arbiter's ordering, drop rule and progress bounds and the decoder's row cache ownership, and the same properties as SVA in Verilator |
 | `make mutants-ci` | the planted faults of `dv/mutants/mutants.tsv` that run in CI, each against its test |
 | `make case-<name>` | one top-level case |
 | `make coverage` | line, branch and cover-point coverage of the top-level cases |
 | `make quality` | mean PSNR and palette error over the generated image set |
 | `make synth` | Yosys synthesis of the default build onto IHP SG13G2 and unplaced timing at the slow corner (not run in CI) |
 | `make place` | placement of the `make synth` netlist and its timing at the slow corner (not run in CI) |
-| `make gls` | the `make synth` netlist in Icarus from an unknown state, with one small frame (not run in CI) |
+| `make gls` | the `make synth` netlist in Icarus from an unknown state, through two small frames with ready low one clock in eight and a reset in traffic (not run in CI) |
 | `make pnr` | each unit placed and routed alone, checked at the slow and fast corners (not run in CI) |
 
 `JOBS` sets the parallel jobs. It defaults to one a core and at most one for
