@@ -46,11 +46,11 @@ module gfbc_sram_macro_model #(
 
   // assertions
 `ifndef SYNTHESIS
-  delay_tied_high :
+  DelayTiedHigh :
   assert property (@(posedge A_CLK) A_DLY);
-  test_port_off :
+  TestPortOff :
   assert property (@(posedge A_CLK) !A_BIST_EN);
-  address_known :
+  AddressKnown :
   assert property (@(posedge A_CLK) A_MEN |-> !$isunknown(A_ADDR));
 `endif
 
