@@ -49,10 +49,16 @@ export HOLD_SLACK_MARGIN = 0.2
 export TNS_END_PERCENT = 100
 
 # unit builds
-# Hold is repaired to 0.01 ns rather than 0.2 ns past the clock uncertainty,
-# because the register-dense units need more hold buffers for 0.2 ns than the
-# resizer's limit of a fifth of the instances.
+# Timing repair after clock tree synthesis runs in syn/cts_repair.tcl in place of the
+# flow's own, with room for hold buffers on up to 60 % of the instances. Register-dense
+# units need more than the default 20 % to meet the 0.2 ns hold margin at the fast corner.
+# Hold is repaired again after global routing to 0.4 ns (syn/grt_repair.tcl), because
+# detailed routing and extraction lower hold slack at the SRAM data pins by about 0.3 ns.
 ifneq ($(GFBC_UNIT),gfbc_top)
-export HOLD_SLACK_MARGIN = 0.01
 export VERILOG_TOP_PARAMS = $(GFBC_PARAMS)
+export SKIP_CTS_REPAIR_TIMING = 1
+export POST_CTS_TCL = $(GFBC_SYN_DIR)/cts_repair.tcl
+export POST_GLOBAL_ROUTE_TCL = $(GFBC_SYN_DIR)/grt_repair.tcl
+export GFBC_HOLD_BUFFER_PERCENT = 60
+export GFBC_ROUTE_HOLD_MARGIN = 0.4
 endif

@@ -8,24 +8,26 @@ syn=$(cd "$(dirname "$0")" && pwd)
 
 # module and parameters, smallest first
 # The whole design is far past the size the flow routes in a day, so each unit
-# is routed alone. A unit over 40,000 cells is replaced by its sub-modules, and
-# the nearest-centroid search by one group of points, which keeps its depth.
+# is routed alone. A unit over the cell limit is replaced by its sub-modules, and
+# the nearest-centroid search by one group of two points, which keeps its depth.
 units=("$@")
 if [ ${#units[@]} -eq 0 ]; then
   units=(
-    gfbc_packer
+    gfbc_block_relay
     gfbc_control
+    gfbc_packer
     gfbc_assembler
     gfbc_arbiter
-    gfbc_palette_init
-    gfbc_decoder
     gfbc_centroid_divider
-    gfbc_predict_error
+    gfbc_decoder
+    gfbc_palette_init
     # one group of two points, as in the Lloyd stage and in the final assignment
     "gfbc_nearest_centroid Points 2 PointGroups 1"
     "gfbc_nearest_centroid CoordWidth 8 Points 2 PointGroups 1"
+    gfbc_predict_error
   )
 fi
+cell_limit=40000
 
 failed=0
 table="unit cells routed drc setup_slow hold_slow setup_fast hold_fast minutes verdict"
@@ -52,6 +54,7 @@ for entry in "${units[@]}"; do
     done
   fi
   verdict=pass
+  [[ "${cells:-}" =~ ^[0-9]+$ ]] && [ "$cells" -lt $cell_limit ] || verdict=fail
   [ "${value[routed]}" = yes ] || verdict=fail
   [ "${value[drc]}" = 0 ] || verdict=fail
   for slack in setup_slow hold_slow setup_fast hold_fast; do
