@@ -101,7 +101,7 @@ the requirements and the reset section of the specification alone.
      - Both edges of the reset must be launched from a flop on the block's
        clock, and the constraints time the reset as a data input, so the
        request flops are cleared a full period before the next edge.
-     - syn/constraints.sdc times rst_ni as a data input, and make place times the path from reset assertion through the cleared request flops to mem_req_o. The placed design fails that path by 1.980 ns and reset recovery by 0.017 ns, so the case is still open.
+     - syn/constraints.sdc times rst_ni as a data input, and make place times the path from reset assertion through each directly cleared port flop to its output. The design before the reset stages failed the path to mem_req_o by 1.980 ns. The reset stages and port flops of DR-13 shorten it, and make place has not yet been run on that design, so the case stays open.
    * - DR-11
      - A frame size commit between input VSYNC N and scan VSYNC N arms both
        sides. Scan frame N adopts the new width while input frame N was

@@ -23,7 +23,21 @@ the logic with the flow's speed script at the typical corner.
 Every input, ``rst_ni`` included, has 3.75 ns of maximum and 0.5 ns of minimum
 input delay, and every output 3.75 ns and -0.25 ns of output delay. The clock
 uncertainty is 0.2 ns. ``rst_ni`` is timed as a data input because both its
-edges are launched from a flop on ``clk_i``.
+edges are launched from a flop on ``clk_i``. None of these values changed in
+this release.
+
+``rst_ni`` reaches only the reset stage of each of the seven units and the
+port flops (memory request valid and write, PREADY, the three scan outputs
+and ``irq_o``). Every other flop is cleared from its unit's stage, so the
+deep reset buffer trees start at a flop and have a whole period for recovery
+and removal, and the path from ``rst_ni`` to each port flop's output is short.
+
+Wide register banks take their load enables and selects from flops that are
+computed one clock early and copied once for every 32 to 48 flops they load.
+Each copy has its own ``always_ff`` block marked ``keep``, because Yosys
+merges identical flops otherwise, including copies written by one block or
+held in a packed vector. Banks whose contents are marked by a valid bit load
+in every clock instead.
 
 ``syn/sta.tcl`` times the unplaced netlist with the ``Zero`` wire load table
 and with recovery and removal checks off, because ``rst_ni`` and the load
@@ -37,8 +51,8 @@ routability driving, to keep the run near 45 minutes on four threads.
 ``syn/place.tcl`` estimates wire parasitics from the placement with the
 platform's layer values and times with ideal clocks. The reset is buffered at
 this point, so its recovery and removal checks are timed. The script then
-enables the clear arcs of the flops and times ``rst_ni`` falling through the
-cleared request flops to ``mem_req_o``.
+enables the clear arcs of the flops and times ``rst_ni`` falling through each
+port flop to its output, at the maximum and minimum delay.
 
 Results
 -------
@@ -47,127 +61,187 @@ Results
    :header-rows: 1
 
    * - figure
-     - value
+     - this release
+     - before the reset stages and replicated enables
      - measured by
    * - cell instances
+     - 705,736
      - 837,907
      - ``make synth``
    * - flip-flops
+     - 49,096
      - 51,550
      - ``make synth``
    * - SRAM macros
      - 6 (one 512x64 and one 512x32 for the line buffer, four 256x64 for
        the row cache)
+     - 6
      - ``make synth``
-   * - cell area
-     - 10.07 mm2 before placement, 7.49 mm2 after ABC buffer removal and
-       ``repair_design``
-     - ``make synth``, ``make place``
-   * - die
-     - 5,058 um x 5,058 um, 30 % utilization
-     - ``make place``
-   * - buffers inserted by ``repair_design``
-     - 39,820 in 10,756 nets
-     - ``make place``
-   * - worst setup slack
+   * - cell area before placement
+     - 8.69 mm2
+     - 10.07 mm2
+     - ``make synth``
+   * - worst setup slack after placement
+     - not measured, see below
      - -1.078 ns
      - ``make place``
-   * - total negative setup slack
+   * - total negative setup slack after placement
+     - not measured
      - -56.96 ns
      - ``make place``
-   * - failing setup endpoints
-     - 88
+   * - failing setup endpoints after placement
+     - not measured
+     - 88 (72 on ``u_assembler.hold_q``, 8 on ``u_assembler.lanes_q``, 8
+       reset recovery into ``u_palette.beat_valid_q``)
      - ``make place``
-   * - max slew violations
-     - 6
-     - ``make place``
-   * - reset assertion to ``mem_req_o``, maximum and minimum delay slack
-     - -1.980 ns and +5.628 ns
+   * - reset assertion to the port flops, maximum and minimum delay slack
+     - not measured
+     - -1.980 ns and +5.628 ns to ``mem_req_o``
      - ``make place``
 
-.. list-table:: Failing endpoints after placement, grouped by register
-   :header-rows: 1
+``make synth`` of this release took 48 minutes on a loaded machine. ``make
+place`` on its netlist spent 17 minutes in macro placement and had not
+finished global placement and ``repair_design`` when these figures were
+recorded, so the placed timing of this release is not known yet. The unplaced
+timing of ``syn/sta.tcl`` (worst setup slack -24.9 ns with the ``Zero`` wire
+load) is set by unbuffered high-fanout nets and is not a figure of merit.
 
-   * - register
-     - endpoints
-     - worst slack (ns)
-     - logic cells and delay
-     - buffers and delay
-   * - ``u_assembler.hold_q`` from ``emit_q``
-     - 72
-     - -1.078
-     - 3, 2.72 ns
-     - 15, 9.84 ns
-   * - ``u_assembler.lanes_q`` from ``beat_count_q``
-     - 8
-     - -0.491
-     - 7, 5.51 ns
-     - 13, 6.35 ns
-   * - ``u_palette.beat_valid_q`` recovery from ``rst_ni``
-     - 8
-     - -0.017
-     - none
-     - 11, 8.23 ns
-
-Every failing path is limited by load. ``repair_design`` meets slew,
-capacitance and fanout limits with chains of ``sg13g2_buf_1`` cells but does
-not size them for timing, and the flow's timing repair after clock tree
-synthesis has not been run on the full design. The palette engine, which
-failed by 7.85 ns on logic depth before its last pipelining, has no failing
-data path.
-
-The reset assertion path crosses 5.9 ns of the reset buffer tree before the
-clear pins of the request flops. With 3.75 ns of input delay and 3.75 ns of
-output delay there is not room for a tree of that depth in one period.
+The failing paths before this release were all limited by load, on single
+enables that loaded hundreds of flops and on the reset tree. Every such
+enable is now a set of replicated flops, and ``rst_ni`` reaches only the
+reset stages and the port flops.
 
 Units
 -----
 
 The full design is far past the 40,000 cells at which the flow routes it
 whole, so ``make pnr`` runs ``syn/pnr.sh``, which builds each unit alone from
-the same config and SDC (``GFBC_UNIT`` and ``GFBC_PARAMS``) and fails on an
-unrouted net, a router violation or negative setup or hold slack at the slow
-or fast corner. Units over 40,000 cells are replaced by their sub-modules, and
-the nearest-centroid search is built at one group of two points. Unit builds
-repair hold to 0.01 ns rather than 0.2 ns past the clock uncertainty, because
-the register-dense units need more hold buffers for 0.2 ns than the
-resizer's limit of a fifth of the instances.
+the same config and SDC. ``GFBC_UNIT`` names the module and ``GFBC_PARAMS``
+sets its parameters, which reach the flow as ``VERILOG_TOP_PARAMS``. The
+script prints one line per unit and fails the unit on any of these:
 
-.. list-table:: Units run through the whole flow, before this release's
-   palette, arbiter and decoder changes
+- 40,000 cells or more after synthesis;
+- a net left unrouted, or a violation left by the detailed router;
+- negative setup or hold slack at the slow or fast corner, timed on the
+  routed design with extracted parasitics;
+- a report, a report section or a value that is missing.
+
+.. list-table:: Modules and the runs that cover them
+   :header-rows: 1
+
+   * - module
+     - run
+     - cells
+   * - ``gfbc_block_relay``
+     - whole, at its default one-bit data and two copies, because a type
+       parameter cannot be set from the flow
+     - 7
+   * - ``gfbc_packer``
+     - whole
+     - 1,505
+   * - ``gfbc_control``
+     - whole
+     - 1,846
+   * - ``gfbc_assembler``, ``gfbc_ram_sp``
+     - whole
+     - 6,092
+   * - ``gfbc_arbiter``, ``gfbc_fifo``
+     - whole
+     - 8,604
+   * - ``gfbc_centroid_divider``
+     - whole
+     - 10,942
+   * - ``gfbc_decoder``, ``gfbc_decoder_cache``, ``gfbc_decoder_halfrow``
+     - whole
+     - 10,952
+   * - ``gfbc_palette_init``
+     - whole
+     - 11,288
+   * - ``gfbc_nearest_centroid``
+     - ``Points 2 PointGroups 1``, one group of the Lloyd stage at 12-bit
+       coordinates
+     - 31,138
+   * - ``gfbc_nearest_centroid``
+     - ``CoordWidth 8 Points 2 PointGroups 1``, one group of the final
+       assignment
+     - 12,939
+   * - ``gfbc_predict_error``
+     - whole
+     - 31,435
+
+Three modules have no parameter that brings them under the limit and are
+not run. ``gfbc_predict`` (110,042 cells) has no build option, so its
+residual chain is covered by no run. ``gfbc_lloyd_stage`` (203,720 cells)
+and ``gfbc_palette_final`` (99,207 cells) take only the pipeline depth of
+the nearest-centroid search and the divider's steps per clock, so only the
+sub-modules they share with the list above are covered. The nearest-centroid
+search alone is 187,035 cells at its default of eight points in four groups.
+
+Hold repair
+~~~~~~~~~~~
+
+The clock uncertainty of 0.2 ns applies to hold checks as well, and the
+flow repairs hold to a further 0.2 ns (``HOLD_SLACK_MARGIN``) at both
+corners. At the fast corner nearly every short register-to-register path
+needs a delay cell (``sg13g2_dlygate4sd3_1``) for that. The packer takes 554
+of them after clock tree synthesis, about a third of its instances, against
+the resizer's default limit of 20 %. Unit builds therefore skip the flow's
+own repair after clock tree synthesis (``SKIP_CTS_REPAIR_TIMING``) and run
+the same repair from ``syn/cts_repair.tcl`` with ``-max_buffer_percent 60``.
+
+The repair after global routing works on estimated parasitics. Detailed
+routing and extraction lower hold slack at the SRAM data pins by about
+0.3 ns against that estimate, so the assembler ended at -0.090 ns at the
+fast corner on ``A_DIN`` of a 512x32 line buffer macro after a repair to
+0.201 ns. ``syn/grt_repair.tcl`` therefore repairs hold once more after
+global routing, to 0.4 ns (``GFBC_ROUTE_HOLD_MARGIN``) with the same buffer
+limit. This added 464 delay cells to the assembler and cost it 0.2 ns of its
+setup slack at the slow corner.
+
+Results
+~~~~~~~
+
+The runs below, and the cell counts of the table above, were taken on the RTL
+before the reset stages and the replicated load enables of this release were
+added. They show the hold settings at work, and they are not a layout of the
+shipped RTL.
+
+.. list-table:: Unit runs at 12.5 ns (make pnr, one unit at a time)
    :header-rows: 1
 
    * - unit
+     - hold repaired after
      - cells
      - routed, DRC
      - setup slow, fast (ns)
      - hold slow, fast (ns)
    * - ``gfbc_packer``
+     - clock tree synthesis
      - 1,505
      - yes, 0
-     - 5.735, 7.443
-     - 0.209, -0.057
-   * - ``gfbc_control``
-     - 1,846
-     - yes, 0
-     - 4.411, 6.925
-     - 0.125, -0.066
+     - 5.635, 7.388
+     - 0.248, 0.152
    * - ``gfbc_assembler``
+     - clock tree synthesis
      - 6,092
      - yes, 0
-     - 3.339, 7.235
-     - -0.214, -0.186
-   * - ``gfbc_arbiter``
-     - 9,372
+     - 2.572, 6.976
+     - 0.022, -0.090
+   * - ``gfbc_assembler``
+     - clock tree synthesis and global routing
+     - 6,092
      - yes, 0
-     - 3.500, 4.267
-     - 0.170, -0.001
+     - 2.373, 6.950
+     - 0.500, 0.121
+   * - ``gfbc_palette_init``
+     - clock tree synthesis
+     - 11,288
+     - yes, 0
+     - 4.105, 6.823
+     - 0.400, 0.166
 
-Every routed unit meets setup at both corners and fails hold by up to
-0.214 ns, at the SRAM data pins of the line buffer and at unit ports. The
-extraction after routing moves hold by about 0.07 ns at ports and 0.2 ns at
-the SRAM pins against the estimate used by the hold repair. The decoder, the
-predictive error unit and the palette sub-modules were stopped in detailed
-routing or after clock tree synthesis, and the predictive chain and the rest
-of the Lloyd and final stages are not covered by any unit below 40,000
-cells.
+The packer and the palette initialization have no SRAM macro and meet hold
+with the repair after clock tree synthesis alone. Only the assembler has
+been run with both repairs. The other units of the list were synthesized
+for their cell counts but have not been placed and routed with these
+settings.

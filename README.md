@@ -35,6 +35,10 @@ and output run at four pixels per clock (two in the alternative build) on one
   shows the fill colour for a late row.
 - APB registers with a commit that arms the input side and links the scan side
   to it, status, counters and an interrupt.
+- A reset stage in every unit, so each reset buffer tree starts at a flop, and
+  port flops cleared by `rst_ni` itself, so every output is idle in the clock
+  in which reset is asserted. The block leaves reset one clock after `rst_ni`
+  rises.
 
 The interface, word format and arithmetic are specified in
 [doc/interface.rst](doc/interface.rst). The units are described in the other
@@ -98,16 +102,16 @@ each 1.5 GB of free memory.
 | write latency at LLOYD_ITERS 3 | at most 64 clocks | 60 (worst block) | `make test` |
 | write latency at 1, 2, 3, 4 iterations | at most 16 more per iteration | 34, 47, 60, 73, 13 per iteration | `make test` |
 | scanout underruns, 1920x1200, 2080x1235 timing, concurrent writes, ready withheld one clock in eight | 0 | 0, two whole frames bit-exact | `make case-scan_120hz` |
-| mean PSNR over the generated set | at least 38 dB | 66.5 dB with lossless images counted as 100 dB, 49.7 dB over the lossy images alone, 42.0 dB from the set's total squared error | `make quality` |
-| palette blocks whose last 8.4 centroids are within 10 % of SciPy kmeans2 | at least 95 % | 99.98 % at 3 iterations (99.87 % at 1); 94.55 % for the rounded 8-bit palette | `make quality` |
-| words and scanned pixels bit-exact to the model | all | all 66 top-level cases on six builds, one of them a full 2560x1600 frame | `make test` |
-| formal proofs | all pass | 4 of 4, unbounded (abc pdr) | `make formal` |
-| planted faults killed | 30, at most 2 waived | 28 killed, 2 waived | `make mutants` |
-| RTL line and branch coverage, cover points | 90 %, all | 99.4 % of lines, 97.9 % of branches, 56 of 56 cover points | `make coverage` |
-| cells, default build | | 837,907 (51,550 flip-flops, 6 SRAM macros) | `make synth` |
-| worst setup slack at 80 MHz, slow corner | 0 or more | -1.078 ns after placement and `repair_design`, 88 failing endpoints, all load-limited | `make place` |
-| gate-level netlist from an unknown state | control outputs known, frame bit-exact | known from reset on, 8 writes and 21 scan beats bit-exact | `make gls` |
-| units routed with no DRC and no negative slack | every unit | 4 units routed with no DRC and positive setup, all 4 fail hold by up to 0.214 ns | `make pnr` |
+| mean PSNR over the generated set of 22 images | at least 38 dB | 52.85 dB with lossless images counted as 100 dB, 45.41 dB over the 19 lossy images alone, 40.50 dB from the set's total squared error | `make quality` |
+| palette blocks whose last 8.4 centroids are within 10 % of SciPy kmeans2 | at least 95 % | 99.91 % at 3 iterations (99.85 % at 1); 91.84 % for the rounded 8-bit palette | `make quality` |
+| words and scanned pixels bit-exact to the model | all | all 74 top-level cases on six builds, one of them a full 2560x1600 frame | `make test` |
+| formal proofs, and the same properties as SVA in Verilator | all pass | 7 of 7 unbounded (abc pdr) with every cover reached, 3 of 3 SVA seeds | `make formal` |
+| planted faults killed | 30, at most 2 waived | 29 killed, 1 waived | `make mutants-ci`, `make mutants` |
+| RTL line and branch coverage, cover points | 90 %, all | 99.4 % of lines, 97.8 % of branches, 60 of 60 cover points | `make coverage` |
+| cells, default build | | 705,736 (49,096 flip-flops, 6 SRAM macros), 8.69 mm2 | `make synth` |
+| worst setup slack at 80 MHz after placement, slow corner | 0 or more | not measured on this release (`make place` had not finished), -1.078 ns on 88 endpoints before it | `make place` |
+| gate-level netlist from an unknown state, ready low one clock in eight, reset in traffic | control outputs known, frames bit-exact | known for 896 clocks after reset, 10 writes, 20 reads and 56 scan beats bit-exact over two frames | `make gls` |
+| units routed with no DRC and no negative slack at both corners | every module | packer, assembler and palette initialization pass, on the RTL before this release's reset and enable changes; 8 modules not yet run, 3 with no run under 40,000 cells | `make pnr` |
 
 The 2080x1235 timing at four pixels per clock takes 8.03 ms per frame on the
 80 MHz clock (124.6 Hz), so the scanout case is slightly harder than 120 Hz.
@@ -117,11 +121,13 @@ The 2080x1235 timing at four pixels per clock takes 8.03 ms per frame on the
 
 | item | reason |
 |---|---|
-| Timing at 80 MHz is not shown to close | After placement the default build fails by 1.078 ns on 88 endpoints, on the load enables of the assembler's holding register and lane registers and on the reset recovery of eight palette flops. Each path is a chain of `sg13g2_buf_1` cells from `repair_design`. The flow's timing repair after clock tree synthesis has not been run on the full design, and no RTL change has been made for these paths. |
-| Reset assertion to the memory port | rst_ni falling reaches `mem_req_o` through 5.9 ns of the placed reset buffer tree and fails the port's 3.75 ns input and output budgets by 1.980 ns. A shallower reset tree or a smaller input delay for rst_ni is needed. |
-| Layout not complete | `make pnr` routes the packer, control, assembler and arbiter with no DRC and positive setup, but all four fail hold at the fast corner by up to 0.214 ns, mostly at SRAM data pins and unit ports. The other units were stopped in detailed routing, the predictive chain and the Lloyd and final stages are not covered by a unit under 40,000 cells, and the whole list has not been run on the current RTL. |
-| Fine noise texture under 30 dB | The generated set's fine noise image is at 27.8 dB, and 16,443 blocks of the set are under 30 dB. `make quality` prints them. |
-| 8-bit palette error | The rounded 8-bit palette is within 10 % of kmeans2 on 94.55 % of palette blocks. The target is stated for the last 8.4 centroids, which meet it. |
-| Waived planted faults | Rows m12 and m29 are equivalent in the integrated design by argument, not proved with eqy. |
-| Gate-level run | `make gls` runs at zero delay on the synthesis netlist with ready always high, one frame and no reset under traffic. |
-| Case generator limits | `dv/model/gen_case.py` does not reject every impossible case. A frame smaller than the active size without a commit, a register write placed after a frame with no input lines, and a free-running lag longer than a frame end in an exception or the watchdog rather than a plain rejection. |
+| Timing at 80 MHz not shown to close | The placed timing of this release is not measured: `make place` on its netlist had not finished global placement and `repair_design` when these figures were taken. Before this release the default build failed by 1.078 ns on 88 endpoints, all load-limited. Every such enable is now replicated in flops and the reset trees start at reset stages, but no placement of that RTL has been timed. |
+| Reset assertion to the port flops | `rst_ni` now clears only the reset stages and the port flops, and `syn/place.tcl` times it to each port output, but that check has not been run on a placed netlist of this release. Before it, the path to `mem_req_o` failed by 1.980 ns. |
+| Layout not complete | `make pnr` routed the packer, the assembler and the palette initialization with no DRC and no negative setup or hold slack at either corner, with hold repaired to 0.2 ns and, for the assembler, once more after global routing. These runs were on the RTL before this release's reset stages and replicated enables. Control, arbiter, centroid divider, decoder, both reduced nearest-centroid searches, predictive error and block relay have not been placed and routed with these settings. `gfbc_predict` (110,042 cells), `gfbc_lloyd_stage` (203,720) and `gfbc_palette_final` (99,207) have no parameter that brings them under 40,000 cells, so the predictive chain and the Lloyd and final stages are covered by no run. |
+| Low-PSNR blocks | The fine noise texture is at 27.8 dB and antialiased text on a flat background at 35.3 to 35.5 dB, and 31,949 blocks of the set are under 30 dB. Every antialiased text block is written in palette mode. `make quality` prints the list. |
+| 8-bit palette error | The rounded 8-bit palette is within 10 % of kmeans2 on 91.84 % of palette blocks. The target is stated for the last 8.4 centroids, which meet it at 99.91 %. |
+| Waived planted fault | Row m12 is equivalent in the integrated design by argument, not proved with eqy. |
+| Gate-level run | `make gls` runs the synthesis netlist, not a routed one, at zero delay. Only one write meets a clock of ready low besides the write held for the reset, because the encoder latency sets which writes do. |
+| Write FIFO push enable | The push enable drives 69 loads, a few more than the 64 of the other replicated enables. It comes from flops early in the clock. |
+| Reset stage in simulation | A unit whose reset stage powers up at 0 in simulation is cleared only at the first clock edge, because the simulator sees no falling edge on the stage output, where silicon clears on the level. The unit testbenches start their checks after that edge. |
+| Row cache proof scope | The `decoder_cache` proof takes the decoder's handover and release decisions as given. A planted fault that treats a complete row as incomplete breaks no ownership property, and it was not run against the tests. |
