@@ -87,16 +87,21 @@ pushed, formed as an AND-OR of the entries and the input word.
 
 The storage enables depend only on the word's arrival and the count at the
 start of the clock. ``mem_rsp_i.ready`` arrives late in the clock (3.75 ns of
-the 12.5 ns period are given to the input) and drives only the FIFO pointers,
-count and read selects, the request register, the fetch slot counters and the
-first read tracking stage. The write data field of the request register loads
+the 12.5 ns period are given to the input) and drives only these flip-flops:
+
+- the FIFO pointers, count, read selects and the copies of its empty flag;
+- the valid, write, address and read record fields of the request register,
+  and the idle flag copies of its write data slices;
+- the fetch slots and ``first_bank_q``, the flag that marks the older command;
+- the first read tracking stage.
+
+The write data field of the request register loads
 in four slices of 32 bits. Each slice has its own copy of the FIFO pop, formed
 from its own copy of the idle flag of the request register, so ``ready``
 reaches the 128 data flip-flops through four gates.
 
-Synthesis keeps every copy of a select or flag, because each copy is written by
-its own ``always_ff`` block with the ``keep`` attribute. Assertions check that
-the copies agree.
+Each copy of a select or flag carries the ``keep`` attribute so that synthesis
+does not merge identical flip-flops. Assertions check that the copies agree.
 
 The FIFO depth counts every word accepted and not yet taken by the memory,
 including a write held in the request register. A word that arrives while that

@@ -70,7 +70,10 @@ module gfbc_arbiter
 
   logic fifo_push;
   logic fifo_pop;
+  // a push into a full fifo is checked inside the fifo
+  /* verilator lint_off UNUSEDSIGNAL */
   logic fifo_full;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic fifo_empty;
   write_t fifo_head;
   count_t fifo_count;
@@ -201,8 +204,8 @@ module gfbc_arbiter
   end
 
   // request valid and write
-  // These flops are cleared by rst_ni itself, so the memory sees the request withdrawn in the
-  // clock rst_ni falls, and they load through the reset stage so that they leave reset idle.
+  // rst_ni clears these directly to withdraw the request in the clock it falls, and they stay
+  // clear until the reset stage releases
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       request_valid_q <= 1'b0;
@@ -242,8 +245,8 @@ module gfbc_arbiter
   end
 
   // write data
-  // Each slice loads under its own copy of the pop, built from a copy of the idle request
-  // register, so that the late ready input reaches only a few gates.
+  // each slice loads under its own copy of the pop and of the idle flag to keep the late ready
+  // input within a few gates of the enables
   for (genvar slice = 0; slice < WordSlices; slice++) begin : gen_wdata
     localparam int unsigned Low = slice * WordSliceWidth;
 
@@ -304,8 +307,7 @@ module gfbc_arbiter
     end
   end
 
-  // The data register loads in every clock and is read only where data_valid_q marks it, so
-  // rvalid reaches a single flop.
+  // no load enable, which keeps rvalid on a single flop
   always_ff @(posedge clk_i) begin
     data_q.bank <= track_q[1].bank;
     data_q.word <= track_q[1].word;
@@ -331,9 +333,6 @@ module gfbc_arbiter
       !$past(
       mem_req_o.valid && !mem_req_o.write && !mem_rsp_i.ready
   ) |-> fifo_empty);
-
-  FifoNeverOverflows :
-  assert property (@(posedge clk_i) disable iff (!rst_n) fifo_push |-> !fifo_full);
 
   PendingWithinDepth :
   assert property (@(posedge clk_i) disable iff (!rst_n) pending_writes <= count_t'(FifoDepth));
@@ -364,6 +363,12 @@ module gfbc_arbiter
 
   NoIdleWhileReadsDue :
   assert property (@(posedge clk_i) disable iff (!rst_n) |issuable |=> request_valid_q);
+
+  for (genvar bank = 0; bank < RowBanks; bank++) begin : gen_slot_checks
+    ActiveSlotHasReads :
+    assert property (@(posedge clk_i) disable iff (!rst_n)
+      slot_q[bank].active |-> slot_q[bank].remaining != '0);
+  end
 
   // reference of the drop rule, from the port view of each read
   typedef struct packed {

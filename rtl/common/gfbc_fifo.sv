@@ -93,8 +93,7 @@ module gfbc_fifo #(
   assign count_o = count_q;
 
   // storage and head, one slice at a time
-  // The read select is all zero while the fifo is empty, so the head is a plain AND-OR of the
-  // entries and the word being pushed, and no select loads both polarities.
+  // the read select is zero while empty, which makes the head an and-or with no inverted select
   assign data_in = data_i;
 
   for (genvar slice = 0; slice < Slices; slice++) begin : gen_slice

@@ -14,34 +14,49 @@ module gfbc_ram_sp #(
   localparam int unsigned FlopBitsMax = 4096;
   localparam bit UseFlops = Depth * Width <= FlopBitsMax;
 
+  // macro sizes
+  localparam int unsigned MacroDepthMin = 64;
+  localparam int unsigned MacroDepthSmall = 256;
+  localparam int unsigned MacroDepthMedium = 512;
+  localparam int unsigned MacroDepthLarge = 1024;
+  localparam int unsigned MacroDepthHuge = 2048;
+  localparam int unsigned MacroDepthMax = 4096;
+  localparam int unsigned MacroWidthEighth = 8;
+  localparam int unsigned MacroWidthQuarter = 16;
+  localparam int unsigned MacroWidthHalf = 32;
+  localparam int unsigned MacroWidthThreeQuarters = 48;
+  localparam int unsigned MacroWidthFull = 64;
+
   // macro shape
-  localparam int unsigned MacroDepth = Depth <= 64 ? 64 :
-                                       Depth <= 256 ? 256 :
-                                       Depth <= 512 ? 512 :
-                                       Depth <= 1024 ? 1024 :
-                                       Depth <= 2048 ? 2048 : 4096;
+  localparam int unsigned MacroDepth = Depth <= MacroDepthMin ? MacroDepthMin :
+                                       Depth <= MacroDepthSmall ? MacroDepthSmall :
+                                       Depth <= MacroDepthMedium ? MacroDepthMedium :
+                                       Depth <= MacroDepthLarge ? MacroDepthLarge :
+                                       Depth <= MacroDepthHuge ? MacroDepthHuge : MacroDepthMax;
   localparam int unsigned MacroAddrWidth = $clog2(MacroDepth);
-  localparam int unsigned FullWidth = MacroDepth == 4096 ? 16 : 64;
+  localparam int unsigned FullWidth =
+      MacroDepth == MacroDepthMax ? MacroWidthQuarter : MacroWidthFull;
   localparam int unsigned FullTiles = Width / FullWidth;
   localparam int unsigned RestWidth = Width % FullWidth;
 
+  // the 64-word and 2048-word macros come only at full width
   function automatic int unsigned rest_macro_width(int unsigned depth, int unsigned bits);
-    if (depth == 64 || depth == 2048) begin
-      return 64;
+    if (depth == MacroDepthMin || depth == MacroDepthHuge) begin
+      return MacroWidthFull;
     end
-    if (bits <= 8) begin
-      return 8;
+    if (bits <= MacroWidthEighth) begin
+      return MacroWidthEighth;
     end
-    if (bits <= 16) begin
-      return 16;
+    if (bits <= MacroWidthQuarter) begin
+      return MacroWidthQuarter;
     end
-    if (bits <= 32) begin
-      return 32;
+    if (bits <= MacroWidthHalf) begin
+      return MacroWidthHalf;
     end
-    if (bits <= 48 && depth == 256) begin
-      return 48;
+    if (bits <= MacroWidthThreeQuarters && depth == MacroDepthSmall) begin
+      return MacroWidthThreeQuarters;
     end
-    return 64;
+    return MacroWidthFull;
   endfunction
 
   localparam int unsigned RestMacroWidth = RestWidth == 0 ? 0 : rest_macro_width(
@@ -170,7 +185,7 @@ module gfbc_ram_sp #(
   if (Depth < 2) begin : gen_bad_depth
     $error("gfbc_ram_sp: Depth must be at least 2");
   end
-  if (!UseFlops && Depth > 4096) begin : gen_too_deep
+  if (!UseFlops && Depth > MacroDepthMax) begin : gen_too_deep
     $error("gfbc_ram_sp: Depth %0d exceeds the deepest SRAM macro", Depth);
   end
 

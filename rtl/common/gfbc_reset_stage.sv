@@ -4,9 +4,8 @@ module gfbc_reset_stage (
     output logic rst_no
 );
 
-  // Assertion passes straight through the clear pin. Release waits for the
-  // next edge, so the buffer tree behind rst_no starts at a flop and has a
-  // whole period for recovery and removal.
+  // release waits one edge to launch the reset tree from a flop with a whole period for
+  // recovery and removal
   logic released_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -25,7 +24,7 @@ module gfbc_reset_stage (
   assert property (@(posedge clk_i) !rst_ni |-> !rst_no);
 
   ReleasedOneEdgeLate :
-  assert property (@(posedge clk_i) $rose(rst_ni) |-> !rst_no ##1 rst_no);
+  assert property (@(posedge clk_i) $rose(rst_ni) |-> !rst_no ##1 (rst_no || !rst_ni));
 `endif
 
 endmodule

@@ -30,7 +30,9 @@ module gfbc_control
 
   localparam int unsigned FrameCountWidth = 32;
   localparam int unsigned EventCountWidth = 16;
-  localparam int unsigned WordAddrWidth = ApbAddrWidth - 2;
+  localparam int unsigned ByteLaneWidth = 2;
+  localparam int unsigned WordAddrWidth = ApbAddrWidth - ByteLaneWidth;
+  localparam logic [ByteLaneWidth-1:0] AlignedLane = '0;
 
   // register fields
   localparam int unsigned LowField = 0;
@@ -189,14 +191,14 @@ module gfbc_control
   assign access = apb_req_i.psel && apb_req_i.penable && ready_q;
   assign write_access = access && apb_req_i.pwrite;
   assign response_load = apb_req_i.psel && !(apb_req_i.penable && ready_q);
-  assign word_addr = apb_req_i.paddr[ApbAddrWidth-1:2];
+  assign word_addr = apb_req_i.paddr[ApbAddrWidth-1:ByteLaneWidth];
   assign wdata = apb_req_i.pwdata;
 
   always_comb begin
     mapped   = 1'b1;
     writable = 1'b0;
     case ({
-      word_addr, 2'b00
+      word_addr, AlignedLane
     })
       RegId, RegConfig, RegMaxSize: ;
       RegInputFrames, RegScanFrames, RegUnderruns, RegOverruns: ;
@@ -215,9 +217,8 @@ module gfbc_control
   assign access_error = !mapped || (apb_req_i.pwrite && !writable);
 
   // response registers
-  // The address and outcome are registered in the setup phase and the data is selected from
-  // the registers in the access phase, so a read returns its access-phase value and no path
-  // runs from apb_req_i to apb_rsp_o. An access phase held by pready after reset loads too.
+  // the address and outcome are registered in the setup phase to keep apb_req_i off apb_rsp_o,
+  // and an access phase held by pready after reset loads them as well
   always_ff @(posedge clk_i or negedge rst_n) begin
     if (!rst_n) begin
       read_q <= 1'b0;
@@ -236,7 +237,7 @@ module gfbc_control
   always_comb begin
     read_value = '0;
     case ({
-      read_word_q, 2'b00
+      read_word_q, AlignedLane
     })
       RegId: begin
         read_value = BlockId;
@@ -314,7 +315,7 @@ module gfbc_control
     irq_enable_write = 1'b0;
     if (write_access && !access_error) begin
       case ({
-        word_addr, 2'b00
+        word_addr, AlignedLane
       })
         RegCtrl: ctrl_write = 1'b1;
         RegFrameSize: frame_size_write = 1'b1;
@@ -330,9 +331,8 @@ module gfbc_control
   end
 
   // pready
-  // The flop is cleared by rst_ni itself, so pready falls in the clock rst_ni falls, and it
-  // follows the reset stage on release, so an access phase that follows a setup phase in the
-  // first clock after reset sees pready high.
+  // cleared by rst_ni directly to drop pready in the clock it falls, and loaded from the reset
+  // stage to spare a setup phase in the first clock after reset a wait state
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ready_q <= 1'b0;
@@ -383,8 +383,7 @@ module gfbc_control
   end
 
   // commit and vsync loads
-  // Every load reads the registered copies of the clock before, so a commit in the clock of
-  // a vsync leaves that vsync with the older committed set.
+  // a commit in the clock of a vsync leaves that vsync with the older committed set
   assign commit_now = commit_write && wdata[CommitNow];
   assign commit_linked = commit_write && wdata[CommitLinked] && !wdata[CommitNow];
   assign input_load = input_vsync_edge && input_armed_q;
@@ -392,11 +391,10 @@ module gfbc_control
   assign scan_load = scan_vsync_edge && scan_armed_q;
 
   // committed copy
-  // A commit is decoded in the setup phase, so the copy loads at the end of the access phase
-  // from flops and no APB input reaches its enables. PADDR, PWRITE and PWDATA are stable from
-  // setup to access.
-  assign commit_setup = response_load && apb_req_i.pwrite && {word_addr, 2'b00} == RegCommit &&
-      (wdata[CommitLinked] || wdata[CommitNow]);
+  // decoded in the setup phase to keep the apb inputs off the load enables, which relies on
+  // paddr, pwrite and pwdata holding into the access phase
+  assign commit_setup = response_load && apb_req_i.pwrite &&
+      {word_addr, AlignedLane} == RegCommit && (wdata[CommitLinked] || wdata[CommitNow]);
 
   for (genvar copy = 0; copy < LoadCopies; copy++) begin : gen_commit
     localparam int unsigned Low = copy * CommitSlice;
@@ -420,7 +418,7 @@ module gfbc_control
     end
   end
 
-  // COMMIT_NOW wins over a link load in the same clock because its set is the newer one.
+  // scan staging copy, where commit_now wins over a link load as the newer set
   always_ff @(posedge clk_i or negedge rst_n) begin
     if (!rst_n) begin
       staging_q <= scan_view(SettingsReset);
@@ -432,8 +430,8 @@ module gfbc_control
   end
 
   // input active copy
-  // The armed flag and the low VSYNC level are registered a clock ahead, one copy per slice,
-  // which leaves one gate between the VSYNC input and the enables of each slice.
+  // armed and vsync low are registered a clock ahead in each slice to leave one gate between
+  // vid_vsync_i and the enables
   localparam input_settings_t InputReset = input_view(SettingsReset);
 
   assign input_committed = input_view(committed_q);
@@ -525,8 +523,7 @@ module gfbc_control
     end
   end
 
-  // The output flop is cleared by rst_ni itself and loads from the next status and enable
-  // values, so irq_o is low in the clock rst_ni falls and follows status without a clock of lag.
+  // irq flop, cleared by rst_ni directly and loaded from the next status and enable to add no lag
   assign irq_enable_d = irq_enable_write ? wdata[StatusEvents-1:0] : irq_enable_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -652,6 +649,14 @@ module gfbc_control
   CommitCopiesAgree :
   assert property (@(posedge clk_i) disable iff (!rst_n)
     commit_load_q == {LoadCopies{commit_linked || commit_now}});
+
+  CommittedOnlyAtCommit :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+    !$stable(committed_q) |-> $past(commit_linked || commit_now));
+
+  StagingOnlyAtCommitOrLink :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+    !$stable(staging_q) |-> $past(commit_now || link_load));
 
   InputCopiesAgree :
   assert property (@(posedge clk_i) disable iff (!rst_n)

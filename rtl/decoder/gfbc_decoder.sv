@@ -124,8 +124,7 @@ module gfbc_decoder
     end
   end
 
-  // The output stage is cleared by rst_ni itself, so the scan outputs fall in the clock rst_ni
-  // falls, and it loads through the reset stage so that it leaves reset idle.
+  // output stage, cleared by rst_ni directly to drop the scan outputs in the clock it falls
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       out_timing_q <= '0;
@@ -229,8 +228,7 @@ module gfbc_decoder
   end
 
   // beat pipeline
-  // The stages shift in every clock without a load enable. A stage is read only in the clock in
-  // which the delayed DE marks it valid.
+  // no load enable, and a stage is read only where the delayed de marks it
   always_ff @(posedge clk_i) begin
     beat_q[StageWord] <= lookup_beat;
     for (int stage = StageWord + 1; stage <= StageSelect; stage++) begin

@@ -101,8 +101,7 @@ module gfbc_decoder_cache
     end
   end
 
-  // The word register loads in every clock without an enable, because data_valid_q alone
-  // decides whether the word is written to a bank.
+  // no load enable, data_valid_q alone decides a bank write
   always_ff @(posedge clk_i) begin
     data_q <= data_i;
   end
@@ -319,6 +318,12 @@ module gfbc_decoder_cache
         load && load_bank == bank[0] |-> !cancel[bank]);
     StaleOnlyPresented :
     assert property (@(posedge clk_i) disable iff (!rst_ni) stale_q[bank] |-> presented[bank]);
+    PendingOnlyWhileFilling :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        pending_q[bank] |-> state_q[bank] == BankFill);
+    TakenOnlyWhileNotFree :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        taken_q[bank] |-> state_q[bank] != BankFree);
   end
 
   logic fetch_stall;

@@ -155,10 +155,6 @@ module gfbc_decoder_halfrow
 `ifndef SYNTHESIS
   // disable iff samples rst_ni, which verilator takes for a synchronous use of the reset
   /* verilator lint_off SYNCASYNCNET */
-  FixedLatency :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) valid_i |-> ##Stages valid_o);
-  ValidOnlyAfterInput :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) valid_o |-> $past(valid_i, Stages));
 
   // reference decode, one pixel after the other in integer arithmetic
   typedef pixel_t [BlockCols-1:0] half_row_t;

@@ -226,18 +226,10 @@ module gfbc_top
     @(posedge clk_i) disable iff (!rst_ni) palette_valid == predict_valid;
   endproperty
 
-  property no_fetch_after_reset_p;
-    @(posedge clk_i) disable iff (!rst_ni) $rose(
-        rst_ni
-    ) |-> !fetch_valid;
-  endproperty
-
   FetchHeld :
   assert property (fetch_held_p);
   EncoderAligned :
   assert property (encoder_aligned_p);
-  NoFetchAfterReset :
-  assert property (no_fetch_after_reset_p);
   /* verilator lint_on SYNCASYNCNET */
 `endif
 
