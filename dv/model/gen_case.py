@@ -337,6 +337,9 @@ def run_case(case):
     frames = case["frames"]
     geometry = False
     records = []
+    timing = case["timing"]
+    coincide = timing["mode"] == "coherent" and timing["scan_lag_lines"] == 0 \
+        and int(timing.get("scan_lag_clocks", 0)) == 0
 
     for k, frame in enumerate(frames):
         settings = frame_settings(build, frame)
@@ -352,9 +355,7 @@ def run_case(case):
             active = model.Settings(in_enable=0)
             width, height, lines, beats = input_view(build, frame, active, k)
         elif input_runs(frame):
-            control.input_vsync()
-            if frame.get("reset_at_start"):
-                control.scan_vsync()
+            control.clock(input_vsync=True, scan_vsync=coincide or bool(frame.get("reset_at_start")))
             active = control.input_active
             width, height, lines, beats = input_view(build, frame, active, k)
         else:
@@ -386,7 +387,8 @@ def run_case(case):
             store.write(addresses, words)
 
         # scan frame
-        control.scan_vsync()
+        if not coincide:
+            control.scan_vsync()
         scan_settings = control.scan_active
         records.append({"image": image, "addresses": addresses, "words": words,
                         "scan": store.scan(scan_settings), "settings": settings,

@@ -312,32 +312,43 @@ class Control:
         self.scan_armed = False
         self.linked = False
 
-    def commit(self, settings, now):
-        self.pending = settings
-        self.committed = settings
-        self.input_armed = True
-        if now:
-            self.staging = settings
-            self.scan_armed = True
+    def clock(self, commit=None, now=False, input_vsync=False, scan_vsync=False):
+        """One clock of events. Every load reads the copies and flags as they were at its start."""
+        input_load = input_vsync and self.input_armed
+        scan_load = scan_vsync and self.scan_armed
+        link_load = input_load and self.linked
+        committed, staging = self.committed, self.staging
+
+        if input_load:
+            self.input_active = committed
+        if scan_load:
+            self.scan_active = staging
+        if link_load:
+            self.staging = committed
+        self.scan_armed = link_load or (self.scan_armed and not scan_vsync)
+        if input_vsync:
+            self.input_armed = False
+        if input_load:
             self.linked = False
-        else:
-            self.linked = True
+
+        # the newer pending set of a commit wins over the link load
+        if commit is not None:
+            self.pending = commit
+            self.committed = commit
+            self.input_armed = True
+            self.linked = not now
+            if now:
+                self.staging = commit
+                self.scan_armed = True
+
+    def commit(self, settings, now):
+        self.clock(commit=settings, now=now)
 
     def input_vsync(self):
-        if not self.input_armed:
-            return
-        self.input_active = self.committed
-        self.input_armed = False
-        if self.linked:
-            self.staging = self.committed
-            self.scan_armed = True
-            self.linked = False
+        self.clock(input_vsync=True)
 
     def scan_vsync(self):
-        if not self.scan_armed:
-            return
-        self.scan_active = self.staging
-        self.scan_armed = False
+        self.clock(scan_vsync=True)
 
 
 def block_grid(image, width, height):

@@ -5,8 +5,10 @@ import json
 import os
 import sys
 import tempfile
+import warnings
 
 import numpy as np
+from scipy.cluster.vq import kmeans2
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
@@ -284,6 +286,22 @@ def test_low_amplitude():
         check("low amplitude index iters %d" % iters,
               detail["index"][0].tolist() == [0, 0, 0, 0, 1, 1, 1, 1, 1, 2, 2, 2, 3, 3, 3, 3])
         check("low amplitude error iters %d" % iters, detail["error"][0] == 2)
+
+        # last 8.4 centroids against kmeans2 from the same start, within 10 %
+        points = block.astype(np.float64)
+        engine = nearest_squared_error(points, detail["centroids"][-1][0] / 16.0)
+        with warnings.catch_warnings():
+            warnings.simplefilter("ignore")
+            reference, _ = kmeans2(points, detail["centroids"][0][0] / 16.0, iter=iters,
+                                   minit="matrix", missing="warn")
+        reference = nearest_squared_error(points, reference)
+        check("low amplitude against kmeans2 iters %d" % iters, engine <= 1.1 * reference,
+              "%.4f against %.4f" % (engine, reference))
+
+
+def nearest_squared_error(points, centroids):
+    distances = ((points[:, None, :] - centroids[None, :, :]) ** 2).sum(axis=2)
+    return float(distances.min(axis=1).sum())
 
 
 def test_rounded_divide():

@@ -227,6 +227,9 @@ module tb_gfbc
   bit              input_armed = 0;
   bit              scan_armed = 0;
   bit              linked = 0;
+  longint          link_cycle = -1;
+  settings_t       staging_before_link;
+  bit              scan_armed_before_link = 0;
   int unsigned     input_vsyncs = 0;
   int unsigned     scan_vsyncs = 0;
   bit              irq_enabled = 0;
@@ -405,6 +408,7 @@ module tb_gfbc
     input_armed = 0;
     scan_armed = 0;
     linked = 0;
+    link_cycle = -1;
     input_vsyncs = 0;
     scan_vsyncs = 0;
     irq_enabled = 0;
@@ -426,14 +430,23 @@ module tb_gfbc
     input_active = committed;
     input_armed  = 0;
     if (linked) begin
+      link_cycle = longint'(cycle);
+      staging_before_link = staging;
+      scan_armed_before_link = scan_armed;
       staging = committed;
       scan_armed = 1;
       linked = 0;
     end
   endfunction
 
+  // A scan VSYNC in the clock of a link load sees the staging copy and the armed flag from
+  // before the link, and the link keeps the scan side armed for the next scan VSYNC.
   function automatic void control_scan_vsync();
     scan_vsyncs++;
+    if (link_cycle == longint'(cycle)) begin
+      if (scan_armed_before_link) scan_active = staging_before_link;
+      return;
+    end
     if (!scan_armed) return;
     scan_active = staging;
     scan_armed  = 0;
