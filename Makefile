@@ -16,7 +16,7 @@ export TMPDIR ?= /tmp
 .PHONY: help lint test elab formal mutants coverage synth place pnr gls python clean
 
 help:
-	@echo "targets: lint elab test formal mutants coverage quality synth place pnr gls clean"
+	@echo "targets: lint elab test formal mutants mutants-ci coverage quality synth place pnr gls clean"
 
 # python environment with the packages the model imports
 $(BUILD)/venv/.done:

@@ -4,7 +4,7 @@ Control unit
 ``gfbc_control`` holds the APB registers, the settings copies of both sides,
 the sticky status, the event counters and the interrupt. The register map and
 the rules seen at the ports are those of the interface specification, section
-"Control". This section describes how the unit implements them.
+"Control".
 
 Settings copies
 ---------------
@@ -127,9 +127,11 @@ Both outputs are zero outside an access phase, and PRDATA is zero on an error.
 Writes are decoded in the access phase, COMMIT also in the setup phase as
 described above, and take effect at the clock edge that ends the access phase.
 
-PREADY comes from a flop that is cleared by reset and set by the first clock
-edge with ``rst_ni`` high. A setup phase in the first clock after reset is
-therefore followed by an access phase with PREADY high, and no transfer is
-ever extended by wait states. An access phase held by PREADY low in the first
-clock after reset also loads the response flops, so the transfer completes
-correctly in the next clock.
+PREADY comes from a port flop that ``rst_ni`` clears directly and that loads
+the output of the unit's reset stage, so it rises at the edge that ends the
+first clock after reset. A setup phase in the first clock after reset is
+therefore followed by an access phase with PREADY high, and a transfer that
+starts after reset is never extended by wait states. A transfer whose setup
+phase is in the last clock of reset has its first access phase in the first
+clock after reset with PREADY low. That access phase also loads the response
+flops, so the transfer completes correctly in the next clock.

@@ -5,7 +5,7 @@ The decoder (``gfbc_decoder``) fetches the compressed block rows of the frame
 into a ping-pong row cache and answers every scan DE beat with PPC decoded
 pixels, ``ScanLatency`` (8) clocks later. The behaviour at the ports is
 defined in the Goanna-FBC interface specification, sections "Scan side" and
-"Row cache and fetching". This section describes how the unit implements it.
+"Row cache and fetching".
 
 The unit is split into three modules:
 

@@ -4,10 +4,10 @@ Design review
 The architecture was reviewed before design work by reading the requirements
 and the plan alone and working concrete cases through it. Each row gives a
 case that failed on the plan, its severity, the change made, and the test or
-run that now covers it. A row whose test has not been written yet says so.
-DR-12 was found later, by a test case, and is entered the same way. DR-13
-and DR-14 come from the same kind of review of the reset distribution, given
-the requirements and the reset section of the specification alone.
+run that now covers it. A row whose test has not been written or run yet
+says so. DR-12 was found later, by a test case, and is entered the same way.
+DR-13 and DR-14 come from the same kind of review of the reset distribution,
+given the requirements and the reset section of the specification alone.
 
 .. list-table::
    :header-rows: 1
@@ -27,7 +27,14 @@ the requirements and the reset section of the specification alone.
      - Taken reads are tracked in a two-stage record that reset clears, and
        read data is used only when the record of that stage is live. A scan
        VSYNC or an abandoned row marks the reads of its bank as dropped.
-     - Cases reset_after_read and abandoned_read (make test), the arbiter testbench (make test-arbiter) and the arbiter_drop proof (make formal).
+     - ``make case-reset_after_read`` takes a one-clock reset in the clock
+       after a read, with the read's data in the last clock of reset and a
+       scan VSYNC and stray read data in the first clock after it.
+       ``make case-scan_cut`` starts a scan VSYNC with two row reads in
+       flight, and ``make case-abandoned_read`` abandons rows with reads
+       waiting. ``make test-arbiter`` (reset after a read, cancels) and the
+       ``arbiter_drop`` proof of ``make formal`` check that no read taken
+       before a reset or a cancel delivers data.
    * - DR-2
      - Width 1916 at four pixels per clock. The short last block of a second
        line completes one clock after the block before it, and the encoder's
@@ -36,7 +43,12 @@ the requirements and the reset section of the specification alone.
      - A one-block holding register in the assembler delays such a block by
        one clock, and an assertion checks that block starts are at least 2
        clocks apart. The latency bound carries the extra clock.
-     - Cases width_1916, width_1284 and width_1914 (make test), and the block spacing assertion in the assembler.
+     - ``make case-width_1916``, ``make case-width_1284`` and
+       ``make case-width_1914``, with exact words and the write latency
+       bound. ``make case-latency_i1`` to ``make case-latency_i4`` measure
+       the held blocks at one clock more than the others. The assertions
+       ``BlockSpacing`` and ``HoldFree`` in ``gfbc_assembler`` are checked in
+       every top-level case.
    * - DR-3
      - With input and scan running on one frame store, a row fetch can read
        part of a row before the input rewrites it and the rest after, so the
@@ -46,7 +58,11 @@ the requirements and the reset section of the specification alone.
        block is always one whole old or new word. Coherent tests compare whole
        frames, and a free-running test checks each block against the word the
        memory returned.
-     - Coherent cases coherent_small, coherent_one_in_eight, coherent_720 and scan_120hz compare whole frames. Cases free_phase and free_phase_720 check every block against the word the memory returned (make test).
+     - ``make case-coherent_small``, ``make case-coherent_one_in_eight``,
+       ``make case-coherent_720`` and ``make case-scan_120hz`` compare whole
+       frames at the coherent phase. ``make case-free_phase`` and
+       ``make case-free_phase_720`` check every scanned block against the
+       word the memory returned.
    * - DR-4
      - The window spans two registers. An input VSYNC between the two writes
        starts a frame with the new columns and the old rows, writing outside
@@ -54,26 +70,37 @@ the requirements and the reset section of the specification alone.
      - medium
      - A commit register copies the pending settings, and each side takes
        them only at its own VSYNC while armed. The armed flags are readable.
-     - Cases window_mid_frame and window_split (make test).
+     - ``make case-window_split`` writes WIN_X just before an input VSYNC
+       without a commit, then commits a window in mid-frame.
+       ``make case-window_mid_frame`` rewrites the window in mid-frame.
    * - DR-5
      - A width change moves the row pitch if addresses follow the programmed
        width, so rows already stored are read scrambled.
      - medium
      - The pitch is fixed by the configuration's maximum width.
-     - Case width_change (make test).
+     - ``make case-width_change`` goes from width 64 to 36 with a partial
+       window and back.
    * - DR-6
      - A low-amplitude palette block (one channel 0 x4, 1 x3, 2 x2, 3 x3, 4 x4)
        with 8-bit centroids has an error 67 % above SciPy's.
      - high
      - Lloyd stages carry 8.4 centroids and only the final stage rounds to the
        8-bit palette.
-     - Case low_amplitude (make test) and the palette testbench (make test-palette), bit-exact. The palette-error target is met at 99.98 % of palette blocks (make quality).
+     - The model self-test in ``make test`` checks the last 8.4 centroids
+       of this block at 1 to 4 stages and compares their error with that of
+       kmeans2 from the same start (1.203 against 1.200 at every stage
+       count). ``make case-low_amplitude`` and ``make test-palette`` check
+       the RTL bit-exact to the model on it. ``make quality`` finds 99.91 %
+       of palette blocks within 10 % of SciPy at three stages.
    * - DR-7
      - The latency table allowed 16 clocks per Lloyd stage, which gives 65
        clocks at three iterations, over the bound of 64.
      - low
-     - Each Lloyd stage is capped at 16 clocks and takes 13.
-     - Cases latency_i1 to latency_i4 and the latency_per_iteration check: 34, 47, 60 and 73 clocks (make test).
+     - Each Lloyd stage takes 13 clocks, so the write latency is 60 clocks
+       at three stages.
+     - ``make case-latency_i1`` to ``make case-latency_i4`` measure 34, 47,
+       60 and 73 clocks, and ``make latency-per-iteration`` checks the step
+       from each to the next.
    * - DR-8
      - In self-refresh the input side stays armed because no input VSYNC
        comes. Software writes new window columns, and video resumes before
@@ -82,7 +109,8 @@ the requirements and the reset section of the specification alone.
      - The COMMIT write copies every pending register into a committed copy
        in one clock, and each side loads only from that copy, so values
        written after the commit are never taken.
-     - Case self_refresh (make test).
+     - ``make case-self_refresh`` commits with the video stopped, writes
+       WIN_X without a commit and then resumes the video.
    * - DR-9
      - A read of row 11 is held presented while ready is low, and the row is
        abandoned. The read is taken later and, recorded at the take with the
@@ -92,7 +120,12 @@ the requirements and the reset section of the specification alone.
      - Every read carries its bank from the clock it is first presented, and
        a cancel of a bank marks that bank's presented and taken reads as
        dropped, however long they wait. The other bank is never touched.
-     - Case abandoned_read (make test), the arbiter testbench (make test-arbiter) and the arbiter_drop proof (make formal).
+     - ``make case-abandoned_read`` withholds ready for 300 clocks from
+       scan line 4 with a read held presented, so a row is abandoned with
+       its read waiting and the rows after it are checked.
+       ``make test-arbiter`` (cancels of either bank
+       while reads wait) and the ``arbiter_drop`` proof of ``make formal``
+       check that only the reads of the cancelled bank are dropped.
    * - DR-10
      - Only the deassertion of the reset was synchronous. An assertion just
        before a clock edge can leave the memory with write enable still high
@@ -101,7 +134,12 @@ the requirements and the reset section of the specification alone.
      - Both edges of the reset must be launched from a flop on the block's
        clock, and the constraints time the reset as a data input, so the
        request flops are cleared a full period before the next edge.
-     - syn/constraints.sdc times rst_ni as a data input, and make place times the path from reset assertion through each directly cleared port flop to its output. The design before the reset stages failed the path to mem_req_o by 1.980 ns. The reset stages and port flops of DR-13 shorten it, and make place has not yet been run on that design, so the case stays open.
+     - ``syn/constraints.sdc`` times ``rst_ni`` as a data input, and
+       ``make place`` times the path from reset assertion through each
+       directly cleared port flop to its output. The design before the
+       reset stages failed the path to ``mem_req_o`` by 1.980 ns. The reset
+       stages and port flops of DR-13 shorten it, but ``make place`` has not
+       yet been run on that design, so the case stays open.
    * - DR-11
      - A frame size commit between input VSYNC N and scan VSYNC N arms both
        sides. Scan frame N adopts the new width while input frame N was
@@ -110,7 +148,9 @@ the requirements and the reset section of the specification alone.
      - COMMIT arms the scan side only when the input side copies, so the scan
        follows the input frame by frame. COMMIT_NOW arms both at once for
        self-refresh.
-     - Case linked_commit_coherent (make test).
+     - ``make case-linked_commit_coherent`` changes the width with every
+       linked commit and fails when a commit is not between the input VSYNC
+       and the scan VSYNC of the frame before.
    * - DR-12
      - Input and scan run coherently on lines of 12 clocks, with scan VSYNC
        five line periods after the first active input line. The write latency
@@ -120,7 +160,8 @@ the requirements and the reset section of the specification alone.
      - The coherent phase's lower bound is stated in clocks: four line periods
        after the first active line plus the write latency bound and twice the
        write FIFO depth.
-     - Case coherent_short_lines (make test).
+     - ``make case-coherent_short_lines`` runs lines of 12 clocks at the
+       lowest scan lag that the rule allows.
    * - DR-13
      - An APB access phase with PREADY high is in progress when ``rst_ni``
        falls. PREADY, the scan outputs and the interrupt are cleared through
@@ -133,10 +174,16 @@ the requirements and the reset section of the specification alone.
        next values are gated by their unit's stage so they load idle values
        at the release edge, and every path from ``rst_ni`` to these outputs
        is timed against the port budgets.
-     - Cases reset_one_clock_write_burst and scan_reset (make test), the
-       assertions RequestIdleInReset, ReadyLowInReset, IrqLowInReset and
-       ScanOutputsIdleInReset, and the paths from rst_ni to these outputs in
-       make place.
+     - ``make case-reset_all_ports`` asserts reset in an APB access phase
+       with both sides in mid-line. ``make case-reset_one_clock_write_burst``
+       and ``make case-scan_reset`` reset with a write pending and in a scan
+       line. With the assertions ``RequestIdleInReset`` (``gfbc_arbiter``),
+       ``ReadyLowInReset`` and ``IrqLowInReset`` (``gfbc_control``) and
+       ``ScanOutputsIdleInReset`` (``gfbc_decoder``) they check that these
+       outputs are low in every clock of reset. The buffer-tree delay of
+       the failing case does not appear in a zero-delay simulation. The
+       paths from ``rst_ni`` to these outputs are timed by ``make place``,
+       which has not yet been run on this design, so the case stays open.
    * - DR-14
      - An APB setup phase in the last clock of reset is followed by an access
        phase with PREADY low, while a closing sentence promised that every
@@ -146,5 +193,8 @@ the requirements and the reset section of the specification alone.
      - The specification states that a transfer starting in the first clock
        after reset follows the normal rules of its port and that an APB
        transfer whose setup phase was in reset takes one wait state.
-     - Cases reset_apb_setup_in_reset, reset_first_access_read and
-       reset_first_access_write (make test).
+     - ``make case-reset_apb_setup_in_reset`` places the setup phase in the
+       last clock of reset and checks one wait state.
+       ``make case-reset_first_access_read`` and
+       ``make case-reset_first_access_write`` start a transfer in the first
+       clock after every reset of the case.

@@ -30,10 +30,10 @@ its asynchronous reset from the stage's output.
 Assertion adds no clock of lag. When ``rst_ni`` falls, the port flops go idle
 within the same clock, so the memory, the APB master and the panel see no
 request, no PREADY, no DE or sync and no interrupt at the edge that first
-samples ``rst_ni`` low. Every path from ``rst_ni`` to an output is timed
-against the port budgets of ``syn/``. The stage clears the rest of its unit
-asynchronously through its buffer tree, and every flop stays cleared until the
-release described below.
+samples ``rst_ni`` low. Every path from ``rst_ni`` to an output is
+constrained by the port budgets of ``syn/constraints.sdc``. The stage clears
+the rest of its unit asynchronously through its buffer tree, and every flop
+stays cleared until the release described below.
 
 Release adds one clock of lag. Let edge R+1 be the first clock edge that
 samples ``rst_ni`` high. The stages are set by edge R+1 and the units leave
@@ -639,9 +639,18 @@ which ``rst_ni`` falls is a complete transfer and stays in the frame memory.
    * - scan read and input write of the same word
      - the order in which the memory takes them decides, both are legal
    * - COMMIT write in the clock of a VSYNC
-     - that VSYNC copies what was committed before, and the side stays armed for the next VSYNC
+     - that VSYNC copies what was committed before, and the side stays armed
+       for the next VSYNC (with bit 0 alone, the input side also stays
+       linked)
    * - APB write to a settings register in the clock of a VSYNC
      - the pending copy changes, the active copies do not
+   * - COMMIT_NOW write in the clock of a linked input VSYNC
+     - the scan staging copy takes the pending set of the COMMIT_NOW, the
+       input side copies the older committed set and stays armed, and the
+       link is cleared
+   * - linked input VSYNC in the clock of a scan VSYNC
+     - the scan side copies the staging copy as it was before the link only
+       if it was already armed, and the link arms it for the next scan VSYNC
    * - status clear in the clock of a hardware event of the same bit
      - the bit stays set
    * - counter read in the clock of an increment

@@ -58,7 +58,8 @@ Pipeline
    * - ``t + 2``
      - ``write_valid_o`` high
 
-The valid bits are reset by ``rst_ni``. The data registers have no load enable
+The valid bits are reset through the unit's reset stage
+(``gfbc_reset_stage``). The data registers have no load enable
 and take new values in every clock, so ``write_o`` is meaningful only while
 ``write_valid_o`` is high. The unit accepts a result in every clock, so it
 places no limit on the block rate.

@@ -85,7 +85,9 @@ table gives the work done in one clock, which is registered at its end.
      - ``result_valid_o`` high
 
 The three channels are processed side by side in every stage. The valid bit of
-each stage is reset by ``rst_ni``. Data registers have neither a reset nor a
+each stage is reset through the unit's reset stage (``gfbc_reset_stage``),
+which follows ``rst_ni`` as the specification gives under Reset distribution.
+Data registers have neither a reset nor a
 load enable and take new values in every clock, so ``result_o`` is meaningful
 only while ``result_valid_o`` is high. A reset clears the valid bits, which
 drops every block in flight, and no result appears for it.

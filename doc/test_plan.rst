@@ -6,7 +6,8 @@ Goanna-FBC is verified at the ports of ``gfbc_top``. The top-level testbench
 frame memory write and every scan output beat with files written by the NumPy
 reference model. The model and the tests are written from the Goanna-FBC
 interface specification, and expected values never come from the design. The
-palette engine, the hardest unit, also has a testbench of its own.
+palette engine, the arbiter and the decoder also have testbenches of their
+own (``make test-palette``, ``make test-arbiter`` and ``make test-decoder``).
 
 A test case is a JSON file in ``dv/tests/cases``. ``make case-<name>``
 expands it with the model, runs it on the build it names, from random initial
@@ -146,6 +147,14 @@ Test cases
    * - ``partial_window``
      - ``ppc4_i1``
      - windows inside, clipped by and outside the frame
+   * - ``edge_corner_windows_odd``
+     - ``ppc2_i3``
+     - one-block windows at every corner, the last row and the last column
+       of a 61x11 frame, an empty window and one past the frame, with DE gaps
+   * - ``edge_corner_windows_max_width``
+     - ``ppc4_i4``
+     - the same windows at widths 2557 and 2560, where block column 319 is
+       the last of the store, and a width of 4095 clamped to 2560
    * - ``width_change``
      - ``ppc4_i1``
      - a width change with linked commits and a fixed pitch
@@ -162,6 +171,10 @@ Test cases
      - ``ppc4_i1``
      - linked, COMMIT_NOW and both-bit commits written in the clock of a scan
        VSYNC, each frame at a new size and fill color
+   * - ``edge_commit_now_at_linked_vsync``
+     - ``ppc4_i3``
+     - COMMIT_NOW and a both-bit commit written in the clock of a linked
+       input VSYNC, each at a new size, window and fill color
    * - ``settings_at_vsync``
      - ``ppc4_i1``
      - WIN_X and FILL written in the clock of an input and of a scan VSYNC,
@@ -194,6 +207,11 @@ Test cases
    * - ``linked_commit_coherent``
      - ``ppc4_i3``
      - size changes by linked commit while both sides run
+   * - ``vsync_coincide_linked``
+     - ``ppc4_i3``
+     - linked input VSYNCs in the clock of a scan VSYNC (no scan lag), first
+       with the scan side not armed and then armed by the link before, each
+       frame at a new size and fill color
    * - ``free_phase``, ``free_phase_720``
      - ``ppc4_i3``, ``ppc4_i2``
      - scan VSYNC outside the coherent phase, checked block by block
@@ -207,14 +225,22 @@ Test cases
    * - ``sweep_720_ppc4_i2``, ``sweep_2560_ppc4_i4``, ``sweep_2560_ppc2_i4``
      - ``ppc4_i2``, ``ppc4_i4``, ``ppc2_i4``
      - the smallest and largest widths and the last rows of a 1600-line store
+   * - ``edge_last_store_word``
+     - ``ppc4_i2``
+     - windows that end at the last word of the 720x1600 store (block 89 of
+       row 799), with a 4095x4095 size clamped to it
    * - ``overrun``
      - ``ppc4_i1``
      - ready withheld for 400 clocks while the input runs
+   * - ``edge_overrun_saturation``
+     - ``ppc4_i2``
+     - ready withheld for 400,000 clocks over a full 720x1600 frame, so
+       OVERRUNS holds at 0xFFFF, then a small frame
    * - ``underrun``, ``abandoned_read``
      - ``ppc4_i3``, ``ppc2_i3``
      - ready withheld in the scan frame, so rows are abandoned
-   * - ``registers``
-     - ``ppc4_i1``
+   * - ``registers``, ``registers_default``
+     - ``ppc4_i1``, ``ppc4_i3``
      - every register rule, with overruns, underruns and a geometry error
    * - ``reset_write_pending``, ``reset_write_pending_window``
      - ``ppc4_i1``, ``ppc2_i3``
@@ -251,6 +277,11 @@ Test cases
      - ``ppc4_i3``
      - ready low for 1,200 clocks across a scan VSYNC and row handovers with
        the write FIFO full, in coherent timing
+   * - ``edge_row0_lead_peak_writes``
+     - ``ppc4_i3``
+     - 1920-wide coherent frames whose row 0 lead is exactly the 648 clocks
+       required, with ready low one clock in eight and the input writing at
+       its peak rate
    * - ``full_2560``
      - ``ppc4_i4``
      - one full 2560x1600 frame with ready low one clock in eight
@@ -275,8 +306,8 @@ Test cases
      - each named by the condition it reduces
 
 The required quality figures (PSNR over the generated set and palette error
-against SciPy) are measured by ``make quality`` and the palette engine
-testbench. They are outside this plan.
+against SciPy) are measured on the reference model by ``make quality``. They
+are outside this plan.
 
 Features and rules
 ------------------
@@ -595,9 +626,10 @@ models, the assertion blocks and the constant functions of the package and
 the RAM wrapper are excluded, each with its reason in
 ``dv/coverage/exclusions.txt``.
 
-The figures below were measured on all 48 cases, all of which passed, in
-164 s of wall time with eight runs at a time (the instrumented builds
-included). Lines and branches are counted after the exclusions.
+The figures below were measured by ``make coverage`` on all 73 cases, all of
+which passed, in 557 s of wall time with eight runs at a time (the
+instrumented builds included). Lines and branches are counted after the
+exclusions.
 
 .. list-table:: Measured coverage
    :header-rows: 1
@@ -608,59 +640,54 @@ included). Lines and branches are counted after the exclusions.
      - branches
      - branch %
    * - arbiter
-     - 88 / 88
+     - 105 / 105
      - 100.0
-     - 33 / 33
+     - 41 / 41
      - 100.0
    * - assembler
-     - 134 / 134
+     - 219 / 219
      - 100.0
-     - 40 / 40
+     - 57 / 57
      - 100.0
    * - common
-     - 18 / 18
+     - 49 / 49
      - 100.0
-     - 11 / 11
+     - 15 / 15
      - 100.0
    * - control
-     - 211 / 214
-     - 98.6
-     - 97 / 100
-     - 97.0
-   * - decoder
-     - 230 / 233
+     - 229 / 232
      - 98.7
-     - 86 / 90
-     - 95.6
+     - 105 / 108
+     - 97.2
+   * - decoder
+     - 248 / 251
+     - 98.8
+     - 81 / 85
+     - 95.3
    * - packer
-     - 28 / 28
+     - 33 / 33
      - 100.0
-     - 10 / 10
+     - 6 / 6
      - 100.0
    * - palette
-     - 334 / 336
-     - 99.4
-     - 90 / 92
-     - 97.8
+     - 372 / 374
+     - 99.5
+     - 58 / 60
+     - 96.7
    * - predict
-     - 190 / 190
+     - 181 / 181
      - 100.0
-     - 50 / 50
+     - 32 / 32
      - 100.0
    * - total
-     - 1233 / 1241
+     - 1436 / 1444
      - 99.4
-     - 417 / 426
-     - 97.9
+     - 395 / 404
+     - 97.8
 
-All 56 cover points were hit, and line and branch coverage meet the target.
-The four cover points of the reset release (``apb_write_after_reset_c``,
-``apb_setup_in_reset_c``, ``vid_vsync_in_reset_c`` and
-``scan_vsync_in_reset_c``) and the cases that aim at them were added after
-that run and have not been measured.
+All 60 cover points were hit, and line and branch coverage meet the target.
 ``commit_both_c`` is hit by the register access checks of ``registers`` as
-well as by the frames committed with both bits. The figures are those of the design
-after the palette engine and the APB read path were pipelined.
+well as by the frames committed with both bits.
 
 Gaps
 ----
@@ -686,7 +713,7 @@ be shown by the measures above.
      - one scan line with that many extra beats, all showing the fill color
    * - write FIFO depths other than 16 at the top level
      - builds at depths 4 and 8 running the ``overrun`` case (the arbiter
-       testbench runs depths 4 and 16)
+       testbench runs depths 4, 8 and 16)
    * - a W1C clear of UNDERRUN, OVERRUN or GEOMETRY in the clock of its event
      - a testbench task that places the clear from the event it expects, as
        is done for the frame bits
@@ -695,16 +722,21 @@ be shown by the measures above.
      - video and scan drivers that take a per-line length and a reset placed
        at any clock
    * - frame counters wrapping and UNDERRUNS and OVERRUNS saturating
-     - not reachable in simulation time, left to review
+     - not reachable in simulation time, so not tested
    * - a scan read and an input write of the same word in adjacent clocks
      - the order is free, and the blocks check accepts either word, so no
        case aims at it
 
-Two limits of the measurement also apply. Verilator does not count a
+The uncovered points have these causes. Verilator does not count a
 ``return`` inside an ``if`` of a function, so the reorder of the palette's
 final stage, the FRAME_SIZE clamp and the decoder's clamps show as uncovered
 lines although the writes, registers and scan pixels checks pass through
 them. The cover points ``clamp_low_c`` and ``clamp_high_c`` show the clamps
 from the written words instead. The default arm of the register write decode
 cannot be reached, because a write to any other offset is an access error and
-never enters the decode, and it stays in the figures as uncovered.
+never enters the decode, and it stays in the figures as uncovered. The line
+of the decoder row cache that marks a command abandoned while it is presented
+and not taken is not reached at the top level, because the arbiter never
+holds ``fetch_ready`` low in that state. The decoder testbench reaches it, but
+it is not part of the coverage run. The saturation of the scan beat counter is
+the gap of a scan line longer than 4095 beats above.

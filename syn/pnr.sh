@@ -7,9 +7,10 @@ shift 2
 syn=$(cd "$(dirname "$0")" && pwd)
 
 # module and parameters, smallest first
-# The whole design is far past the size the flow routes in a day, so each unit
-# is routed alone. A unit over the cell limit is replaced by its sub-modules, and
-# the nearest-centroid search by one group of two points, which keeps its depth.
+# The whole design is far past the cell limit at which a block is routed whole,
+# so each unit is routed alone. A unit over the limit is replaced by its
+# sub-modules, and the nearest-centroid search by one group of two points,
+# which keeps its depth.
 units=("$@")
 if [ ${#units[@]} -eq 0 ]; then
   units=(

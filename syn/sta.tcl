@@ -27,8 +27,8 @@ set_wire_load_model -name $wire_load
 puts "wire load model: $wire_load"
 
 # data pins only
-# rst_ni drives every control flop unbuffered until placement, so recovery
-# and removal are left to the placed design.
+# The reset stage outputs are single unbuffered nets until placement, so
+# recovery and removal are left to the placed design.
 set sta_recovery_removal_checks_enabled 0
 
 report_checks -path_delay max -group_path_count 10 -endpoint_path_count 1 \

@@ -1,7 +1,7 @@
 # unit testbench of the frame memory arbiter
 
 ARBITER_BUILD := $(or $(BUILD),build)/unit/arbiter
-ARBITER_DEPTHS := 4 16
+ARBITER_DEPTHS := 4 8 16
 ARBITER_SEEDS := 1 2 3
 ARBITER_TB := dv/unit/arbiter/tb_arbiter.sv
 ARBITER_SOURCES := rtl/common/common.f rtl/arbiter/arbiter.f \
