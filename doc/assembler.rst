@@ -7,8 +7,7 @@ buffer, and every block of the pair is completed during the second line, when
 its bottom row arrives and its top row is read back. Each completed block
 inside the window leaves on ``block_valid_o`` with its 16 pixels and its word
 address. The behaviour at the video port is defined in the Goanna-FBC
-interface specification, sections "Video timing" and "Input side". This
-section describes how the unit implements it.
+interface specification, sections "Video timing" and "Input side".
 
 Ports
 -----
@@ -202,13 +201,10 @@ Every load enable and multiplexer select of a wide register is the output of
 a flip-flop, with no logic between it and the register. The condition is
 computed one clock before it is used, from the next state of the counters
 and, for the beat registers, from the video inputs directly. Each slice of
-about 48 flip-flops has its own copy of the enable or select flip-flop, and
-the ``keep`` attribute on the process stops synthesis from merging the
-copies. The copies are declared as unpacked arrays with a reset, because
-Yosys merges the bits of a packed vector and maps an array without a reset
-to a memory, and both lose the copies. A single net to a whole register was
-built by the resizer as a long chain of buffers and failed 80 MHz after
-placement.
+about 48 flip-flops has its own copy of the enable or select flip-flop. The
+copies carry the ``keep`` attribute so that synthesis does not merge identical
+flops. A single net to a whole register was built by the resizer as a long
+chain of buffers and failed timing at 80 MHz after placement (``make place``).
 
 .. list-table:: Copies at PPC 4
    :header-rows: 1

@@ -152,9 +152,8 @@ valid and last markers are reset and travel beside the data.
 A register that holds a value, or that selects between two sources, takes its
 enable or select from a flop with no logic after it. That flop is loaded one
 clock ahead, and it is replicated so that no copy drives more than 48 flops.
-Every copy, or chain of strobes, has an ``always_ff`` block of its own with
-the ``keep`` attribute. Synthesis merges copies that lack the attribute or
-share one block, even with the attribute. An assertion checks that the copies
+Every copy, or chain of strobes, carries the ``keep`` attribute so that
+synthesis does not merge identical flops. An assertion checks that the copies
 agree.
 
 .. list-table:: Registers with an enable or select (default build)
@@ -403,8 +402,8 @@ the lowest index among equal distances.
 
 The centroids are registered once for every group of two points, so one
 register drives the differences of two points rather than eight. These copies
-and the copies in the initialization carry the ``keep`` attribute, because
-synthesis otherwise merges registers with the same input.
+and the copies in the initialization carry the ``keep`` attribute so that
+synthesis does not merge identical flops.
 
 A level of the compare tree registers only the outcome of each compare, a
 single bit, beside the distances it compared. The next clock selects the nearer

@@ -378,9 +378,9 @@ module gfbc_assembler
   assign emit_beat_d = beat_d && !lines_done_d && !line_full_d && !frame_broken_d &&
                        !first_line_d && column_inside_d && row_inside_d;
 
-  // Every slice of a wide register has its own copy of its load enable or select, because
-  // one net driving the whole register was limited by its load after placement. The
-  // attribute stops synthesis from merging the copies.
+  // every slice of a wide register has its own copy of its load enable or select, because one net
+  // driving the whole register was limited by its load after placement, and the keep attribute
+  // stops synthesis from merging the identical flops
   (* keep *)
   always_ff @(posedge clk_i or negedge rst_n) begin
     if (!rst_n) begin

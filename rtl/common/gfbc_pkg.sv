@@ -31,8 +31,14 @@ package gfbc_pkg;
   localparam int unsigned BlockCols = 8;
   localparam int unsigned BlockPixels = 16;
   localparam int unsigned PaletteSize = 4;
+  localparam int unsigned PaletteIndexWidth = $clog2(PaletteSize);
   localparam int unsigned StepCodes = 8;
+  localparam int unsigned StepCodeWidth = $clog2(StepCodes);
+  localparam int unsigned StepSizeWidth = 5;
   localparam int unsigned StepLevelWidth = 7;
+  localparam int unsigned ResidualCodeWidth = 2;
+  localparam int unsigned ModeWidth = 2;
+  localparam int unsigned PredictReservedWidth = 3;
   localparam int unsigned RowBanks = 2;
 
   // fixed latencies
@@ -40,7 +46,7 @@ package gfbc_pkg;
   localparam int unsigned PredictLatency = 10;
 
   // derived sizes
-  // Each function reads only some fields of the configuration it is given.
+  // each function reads only some fields of the configuration
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic int unsigned ceil_div(int unsigned numerator, int unsigned denominator);
     return (numerator + denominator - 1) / denominator;
@@ -83,41 +89,50 @@ package gfbc_pkg;
     centroid_channel_t blue;
   } centroid_t;
 
-  typedef enum logic [1:0] {
+  typedef enum logic [ModeWidth-1:0] {
     ModePalette = 2'b00,
     ModePredict = 2'b01
   } mode_e;
 
-  typedef logic [1:0] palette_index_t;
+  typedef logic [PaletteIndexWidth-1:0] palette_index_t;
 
   typedef struct packed {
-    logic [2:0] red;
-    logic [2:0] green;
-    logic [2:0] blue;
+    logic [StepCodeWidth-1:0] red;
+    logic [StepCodeWidth-1:0] green;
+    logic [StepCodeWidth-1:0] blue;
   } step_codes_t;
 
   typedef struct packed {
-    logic [1:0] red;
-    logic [1:0] green;
-    logic [1:0] blue;
+    logic [ResidualCodeWidth-1:0] red;
+    logic [ResidualCodeWidth-1:0] green;
+    logic [ResidualCodeWidth-1:0] blue;
   } residual_codes_t;
 
   typedef struct packed {
-    logic [1:0] mode;
+    logic [ModeWidth-1:0] mode;
     palette_index_t [BlockPixels-1:1] index;
     pixel_t [PaletteSize-1:0] entry;
   } palette_word_t;
 
   typedef struct packed {
-    logic [1:0] mode;
-    logic [2:0] reserved;
+    logic [ModeWidth-1:0] mode;
+    logic [PredictReservedWidth-1:0] reserved;
     residual_codes_t [BlockPixels-1:1] residual;
     step_codes_t step;
     pixel_t base;
   } predict_word_t;
 
   // step sizes of the predictive mode
-  localparam logic [4:0] StepSize[StepCodes] = '{5'd0, 5'd1, 5'd2, 5'd4, 5'd6, 5'd10, 5'd16, 5'd26};
+  localparam logic [StepSizeWidth-1:0] StepSize[StepCodes] = '{
+      StepSizeWidth'(0),
+      StepSizeWidth'(1),
+      StepSizeWidth'(2),
+      StepSizeWidth'(4),
+      StepSizeWidth'(6),
+      StepSizeWidth'(10),
+      StepSizeWidth'(16),
+      StepSizeWidth'(26)
+  };
 
   // outer residual level, also the step code threshold
   localparam logic [StepLevelWidth-1:0] OuterLevel[StepCodes] = '{

@@ -44,15 +44,14 @@ module gfbc_packer
     end
   end
 
-  // the data registers load in every clock and only the valid bits mark a result
   always_ff @(posedge clk_i) begin
     palette_q <= palette_i;
     predict_q <= predict_i;
   end
 
   // mode decision
-  // The errors are compared as the results arrive, so the select of the word multiplexer comes
-  // straight from flops, one copy for each slice of the word.
+  // the errors are compared before the result registers, so that the word select of every slice
+  // comes from a flop of its own, kept apart from the others by the keep attribute
   assign palette_wins = palette_i.error <= predict_i.error;
 
   for (genvar slice = 0; slice < Slices; slice++) begin : gen_decision
@@ -128,9 +127,16 @@ module gfbc_packer
   assert property (@(posedge clk_i) disable iff (!rst_n)
     decide_valid_q |-> palette_wins_q == {Slices{palette_q.error <= predict_q.error}});
 
-  ModeLegal :
+  ModeFollowsErrors :
   assert property (@(posedge clk_i) disable iff (!rst_n)
-    write_valid_o |-> (write_o.data[WordWidth-1:WordWidth-2] inside {ModePalette, ModePredict}));
+    write_valid_o |-> write_o.data[WordWidth-1-:ModeWidth] == $past(
+      (palette_q.error <= predict_q.error) ? ModePalette : ModePredict
+  ));
+
+  WordFromWinner :
+  assert property (@(posedge clk_i) disable iff (!rst_n) write_valid_o |-> write_o.data == $past(
+      (palette_q.error <= predict_q.error) ? palette_data : predict_data
+  ));
 
   WriteKnown :
   assert property (@(posedge clk_i) disable iff (!rst_n) write_valid_o |-> !$isunknown(write_o));

@@ -25,9 +25,8 @@ module gfbc_block_relay #(
   bits_t [Copies-1:0] copy_q;
 
   // load strobes
-  // every slice of the copies has its own strobe chain, so that no strobe drives more than
-  // SliceWidth enables. Each chain has a block of its own with the attribute, because synthesis
-  // merges chains that share one block or lack the attribute.
+  // every slice of the copies has its own strobe chain, kept by the keep attribute, so that no
+  // strobe drives more than SliceWidth enables
   for (genvar slice = 0; slice < Slices; slice++) begin : gen_strobe
     (* keep *)
     always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -40,9 +39,8 @@ module gfbc_block_relay #(
   end
 
   // copies
-  // copy 0 follows the input every clock and holds the value in the clock after its load. Copy k
-  // loads 2 k - 1 clocks after the value, so a value loaded every second clock at most can be read
-  // from copy k in clocks 2 k and 2 k + 1 after its load.
+  // copy 0 follows the input every clock and copy k loads 2 k - 1 clocks after the value, so with
+  // loads at least two clocks apart copy k holds it 2 k and 2 k + 1 clocks after the load
   always_ff @(posedge clk_i) begin
     copy_q[0] <= bits_t'(data_i);
   end

@@ -81,10 +81,8 @@ module gfbc_centroid_divider #(
     end
   end
 
-  // the quotient register holds until the next block and so keeps its enable. It takes one
-  // registered copy of the last valid for every divisor, set a clock ahead. Each copy has a block
-  // of its own with the attribute, because synthesis merges copies that share one block or lack
-  // the attribute.
+  // the quotient register holds until the next block, and every divisor loads it under a copy of
+  // the last valid of its own, set a clock ahead and kept by the keep attribute
   logic [Divisors-1:0] quotient_load_q;
 
   for (genvar clock = 0; clock < Clocks; clock++) begin : gen_clock
@@ -155,6 +153,41 @@ module gfbc_centroid_divider #(
 
   // assertions
 `ifndef SYNTHESIS
+  // operands delayed to the output
+  localparam int unsigned ProductWidth = QuotientWidth + DivisorWidth + 1;
+
+  typedef logic [ProductWidth-1:0] product_t;
+
+  product_t [Divisors-1:0][Lanes-1:0] dividend_delay_q[Clocks];
+  divisor_set_t divisor_delay_q[Clocks];
+  product_t [Divisors-1:0][Lanes-1:0] quotient_product;
+  product_t [Divisors-1:0][Lanes-1:0] next_product;
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned group = 0; group < Divisors; group++) begin
+      for (int unsigned lane = 0; lane < Lanes; lane++) begin
+        dividend_delay_q[0][group][lane] <= product_t'(dividend_i[group][lane]);
+      end
+    end
+    divisor_delay_q[0] <= divisor_i;
+    for (int unsigned clock = 1; clock < Clocks; clock++) begin
+      dividend_delay_q[clock] <= dividend_delay_q[clock-1];
+      divisor_delay_q[clock]  <= divisor_delay_q[clock-1];
+    end
+  end
+
+  always_comb begin
+    product_t divisor;
+
+    for (int unsigned group = 0; group < Divisors; group++) begin
+      divisor = product_t'(divisor_delay_q[Clocks-1][group]);
+      for (int unsigned lane = 0; lane < Lanes; lane++) begin
+        quotient_product[group][lane] = product_t'(quotient_o[group][lane]) * divisor;
+        next_product[group][lane] = quotient_product[group][lane] + divisor;
+      end
+    end
+  end
+
   // disable iff samples rst_ni, which verilator takes for a synchronous use of the reset
   /* verilator lint_off SYNCASYNCNET */
   LoadCopiesAgree :
@@ -169,6 +202,11 @@ module gfbc_centroid_divider #(
       QuotientFits :
       assert property (@(posedge clk_i) disable iff (!rst_ni)
         valid_i |-> head[group][lane].remainder < divisor_i[group]);
+
+      QuotientExact :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+        valid_o |-> quotient_product[group][lane] <= dividend_delay_q[Clocks-1][group][lane] &&
+          dividend_delay_q[Clocks-1][group][lane] < next_product[group][lane]);
     end
   end
   /* verilator lint_on SYNCASYNCNET */

@@ -167,10 +167,9 @@ module gfbc_lloyd_stage
     end
   end
 
-  // the results of the two beats move through two registers without an enable, so in the clock
-  // after the second beat index 1 holds the second beat and index 0 the first. Emptiness comes from
-  // the index matches of both beats and is registered with the second, so the select of the
-  // dividends is a flop and never waits for the count adders.
+  // the beat results shift through two registers without an enable, leaving the second beat in
+  // index 1 and the first in index 0, and emptiness is registered from the index matches of both
+  // beats so that the dividend select is a flop and does not wait for the count adders
   always_ff @(posedge clk_i) begin
     beat_sum_q[1]   <= beat_sum;
     beat_sum_q[0]   <= beat_sum_q[1];
@@ -193,8 +192,8 @@ module gfbc_lloyd_stage
   end
 
   // dividends
-  // floor(n/2) never exceeds 8, so it fills the fraction bits of 16 S without a carry. An empty
-  // cluster divides its previous centroid by one and so keeps it.
+  // floor(n/2) is at most 8 and is concatenated into the fraction bits of 16 S, and an empty
+  // cluster divides its previous centroid by one to keep it
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       dividend_valid_q <= 1'b0;

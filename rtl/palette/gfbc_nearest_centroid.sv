@@ -105,10 +105,9 @@ module gfbc_nearest_centroid
   end
 
   // points and centroid copies
-  // the data registers load in every clock and are read only with their marker, so no wide
-  // register waits on a valid. Every group of points reads its own copy of the centroids, because
-  // one register driving the differences of all points was limited by its load after placement.
-  // The attribute stops synthesis from merging the copies.
+  // every group of points reads its own copy of the centroids, because one register driving the
+  // differences of all points was limited by its load after placement, and the keep attribute
+  // stops synthesis from merging the identical flops
   always_ff @(posedge clk_i) begin
     point_q <= point_i;
   end
@@ -225,6 +224,56 @@ module gfbc_nearest_centroid
   assert property (@(posedge clk_i) disable iff (!rst_ni) valid_o |-> !$isunknown(
       {index_o, distance_o}
   ));
+
+  // inputs delayed to the output
+  coords_t [Points-1:0] point_delay_q[Stages];
+  coords_t [PaletteSize-1:0] centroid_delay_q[Stages];
+  distance_t [Points-1:0][PaletteSize-1:0] reference_distance;
+
+  always_ff @(posedge clk_i) begin
+    point_delay_q[0]    <= point_i;
+    centroid_delay_q[0] <= centroid_i;
+    for (int unsigned stage = 1; stage < Stages; stage++) begin
+      point_delay_q[stage]    <= point_delay_q[stage-1];
+      centroid_delay_q[stage] <= centroid_delay_q[stage-1];
+    end
+  end
+
+  always_comb begin
+    int difference;
+
+    for (int unsigned point = 0; point < Points; point++) begin
+      for (int unsigned centroid = 0; centroid < PaletteSize; centroid++) begin
+        reference_distance[point][centroid] = '0;
+        for (int unsigned channel = 0; channel < Channels; channel++) begin
+          difference = int'(point_delay_q[Stages-1][point][channel]) -
+              int'(centroid_delay_q[Stages-1][centroid][channel]);
+          reference_distance[point][centroid] = reference_distance[point][centroid] +
+              distance_t'(difference * difference);
+        end
+      end
+    end
+  end
+
+  for (genvar point = 0; point < Points; point++) begin : gen_check
+    NearestDistance :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      valid_o |-> distance_o[point] == reference_distance[point][index_o[point]]);
+
+    for (genvar centroid = 0; centroid < PaletteSize; centroid++) begin : gen_centroid
+      NearestIsMinimum :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+        valid_o |-> reference_distance[point][centroid] >= distance_o[point]);
+
+      // lowest index among equal distances
+      if (centroid < PaletteSize - 1) begin : gen_tie
+        NearestLowestIndex :
+        assert property (@(posedge clk_i) disable iff (!rst_ni)
+          valid_o && reference_distance[point][centroid] == distance_o[point] |->
+            index_o[point] <= palette_index_t'(centroid));
+      end
+    end
+  end
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

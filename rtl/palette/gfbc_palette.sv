@@ -78,8 +78,7 @@ module gfbc_palette
   end
 
   // the entry of the delay line selects the bottom row in the clock after block_valid_i, from a
-  // registered copy of the valid for every two points. Each copy has a block of its own with the
-  // attribute, because synthesis merges copies that share one block or lack the attribute.
+  // copy of the registered valid for every two points, kept by the keep attribute
   for (genvar copy = 0; copy < SelectCopies; copy++) begin : gen_select
     (* keep *)
     always_ff @(posedge clk_i or negedge rst_n) begin

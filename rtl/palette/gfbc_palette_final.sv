@@ -17,7 +17,8 @@ module gfbc_palette_final
   localparam int unsigned Channels = 3;
   localparam int unsigned FractionBits = CentroidWidth - ChannelWidth;
   localparam int unsigned DistanceWidth = 2 * ChannelWidth + 2;
-  localparam int unsigned HalfPoints = BlockCols / 2;
+  localparam int unsigned Halves = 2;
+  localparam int unsigned HalfPoints = BlockCols / Halves;
   localparam int unsigned HalfErrorWidth = DistanceWidth + $clog2(HalfPoints);
   localparam int unsigned BeatErrorWidth = DistanceWidth + $clog2(BlockCols);
   localparam int unsigned PaletteCopies = (NearestLatency + 1) / 2 + 1;
@@ -51,8 +52,8 @@ module gfbc_palette_final
   palette_index_t [BlockCols-1:0] first_index_q;
   palette_index_t anchor;
   palette_index_t [PaletteSize-1:0] entry_select_q;
-  half_error_t [1:0] half_error;
-  half_error_t [1:0] half_error_q;
+  half_error_t [Halves-1:0] half_error;
+  half_error_t [Halves-1:0] half_error_q;
   beat_error_t partial_error_q;
   palette_index_t [BlockPixels-1:1] index_q;
   palette_result_t result_q;
@@ -144,7 +145,7 @@ module gfbc_palette_final
 
   // error of each half beat
   always_comb begin
-    for (int unsigned half = 0; half < 2; half++) begin
+    for (int unsigned half = 0; half < Halves; half++) begin
       half_error[half] = '0;
       for (int unsigned point_index = 0; point_index < HalfPoints; point_index++) begin
         half_error[half] = half_error[half]
@@ -153,16 +154,13 @@ module gfbc_palette_final
     end
   end
 
-  // the registers from here to the result load in every clock, because each is read only in the
-  // clock after it is loaded and the result only with its valid
   always_ff @(posedge clk_i) begin
     half_error_q <= half_error;
   end
 
   // reorder
-  // the first beat's indices wait one clock, so that both beats are remapped together with the
-  // entry of pixel 0 as the anchor. The entry selects are registered, so the result register
-  // picks the entries with a flop.
+  // the first beat's indices wait a clock so that both beats are remapped with the entry of pixel 0
+  // as the anchor, and the entry selects are registered so that the result takes entries from flops
   assign anchor = first_index_q[0];
 
   always_ff @(posedge clk_i) begin
@@ -209,10 +207,27 @@ module gfbc_palette_final
     end
   end
 
+  // palette and indices before the reorder
+  palette_t shown_palette_q;
+  palette_index_t [BlockPixels-1:0] shown_index_q;
+
+  always_ff @(posedge clk_i) begin
+    if (nearest_valid && nearest_last) begin
+      shown_palette_q <= palette_copy[PaletteCopies-1];
+      shown_index_q   <= {nearest_index, first_index_q};
+    end
+  end
+
   PixelZeroShowsEntryZero :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) nearest_valid && nearest_last |-> reorder(
-      first_index_q[0], anchor
-  ) == '0);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    result_valid_o |-> result_o.entry[0] == pixel_t'(shown_palette_q[shown_index_q[0]]));
+
+  for (genvar pixel = 1; pixel < BlockPixels; pixel++) begin : gen_reorder_check
+    ReorderKeepsColor :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      result_valid_o |-> result_o.entry[result_o.index[pixel]] ==
+        pixel_t'(shown_palette_q[shown_index_q[pixel]]));
+  end
 
   ResultKnown :
   assert property (@(posedge clk_i) disable iff (!rst_ni) result_valid_o |-> !$isunknown(result_o));

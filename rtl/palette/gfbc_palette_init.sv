@@ -132,8 +132,6 @@ module gfbc_palette_init
     end
   end
 
-  // the registers up to the centroids load in every clock, since each is read only in the clock
-  // after its step
   always_ff @(posedge clk_i) begin
     low_quarter_q  <= low_quarter;
     high_quarter_q <= high_quarter;
@@ -153,9 +151,9 @@ module gfbc_palette_init
     end
   end
 
-  // every channel of the selected pixels has its own copy of the pixel indices and of the widest
-  // channel, because one index register driving all selects was limited by its load after
-  // placement. The attribute stops synthesis from merging the copies.
+  // each channel of the selected pixels reads its own copy of the pixel indices and of the widest
+  // channel, because a single index register driving every select was limited by its load after
+  // placement, and the keep attribute stops synthesis from merging the identical flops
   always_ff @(posedge clk_i) begin
     for (int unsigned channel = 0; channel < Channels; channel++) begin
       low_value_q[channel]  <= low[channel].value;
@@ -226,9 +224,8 @@ module gfbc_palette_init
   end
 
   // centroids in 8.4
-  // the centroids hold for both beats of the first stage, so they keep an enable. Every centroid
-  // takes its own registered copy of the valid, in a block of its own with the attribute, because
-  // synthesis merges copies that share one block or lack the attribute.
+  // the centroids hold for both beats of the first stage, and each loads under a copy of the valid
+  // of its own
   for (genvar centroid = 0; centroid < PaletteSize; centroid++) begin : gen_load
     (* keep *)
     always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -278,9 +275,44 @@ module gfbc_palette_init
   InputSpacing :
   assert property (@(posedge clk_i) disable iff (!rst_ni) block_valid_i |=> !block_valid_i);
 
-  WidestSpansRange :
+  // ranges of the held block
+  channel_t [Channels-1:0] held_range;
+
+  always_comb begin
+    channel_t smallest;
+    channel_t largest;
+
+    for (int unsigned channel = 0; channel < Channels; channel++) begin
+      smallest = held_pixel[0][channel];
+      largest  = held_pixel[0][channel];
+      for (int unsigned node = 1; node < BlockPixels; node++) begin
+        if (held_pixel[node][channel] < smallest) begin
+          smallest = held_pixel[node][channel];
+        end
+        if (held_pixel[node][channel] > largest) begin
+          largest = held_pixel[node][channel];
+        end
+      end
+      held_range[channel] = largest - smallest;
+    end
+  end
+
+  RangesMatchBlock :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) valid_q[1] |-> range == held_range);
+
+  WidestLegal :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) valid_q[1] |-> 32'(widest) < Channels);
+
+  WidestHasLargestRange :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    valid_q[1] |-> high_value_q[widest] >= low_value_q[widest]);
+    valid_q[1] |-> held_range[widest] >= held_range[Red] && held_range[widest] >= held_range[Green]
+      && held_range[widest] >= held_range[Blue]);
+
+  // equal ranges go to green, then red, then blue
+  WidestFirstInTieOrder :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    valid_q[1] |-> (widest == channel_index_t'(Green) || held_range[Green] < held_range[widest])
+      && (widest != channel_index_t'(Blue) || held_range[Red] < held_range[Blue]));
 
   LoadCopiesAgree :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

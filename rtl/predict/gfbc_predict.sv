@@ -31,16 +31,12 @@ module gfbc_predict
   localparam int unsigned ChainClocks = BlockCols / StepsPerClock;
   localparam int unsigned ErrorLatency = 4;
   localparam int unsigned Latency = 2 + ChainClocks + ErrorLatency;
-  localparam int unsigned StepCodeWidth = $clog2(StepCodes);
-  localparam int unsigned StepSizeWidth = 5;
-  localparam int unsigned LevelWidth = 7;
-  localparam int unsigned ResidualWidth = 2;
   localparam int unsigned DifferenceWidth = ChannelWidth + 2;
 
   typedef logic [StepCodeWidth-1:0] step_code_t;
   typedef logic [StepSizeWidth-1:0] step_size_t;
-  typedef logic [LevelWidth-1:0] level_t;
-  typedef logic [ResidualWidth-1:0] residual_t;
+  typedef logic [StepLevelWidth-1:0] level_t;
+  typedef logic [ResidualCodeWidth-1:0] residual_t;
   typedef logic signed [DifferenceWidth-1:0] difference_t;
   typedef logic [ChannelWidth:0] sum_t;
   typedef channel_t [Channels-1:0] channels_t;
@@ -49,7 +45,7 @@ module gfbc_predict
   typedef step_code_t [Channels-1:0] step_code_set_t;
   typedef residual_t [Channels-1:0] residual_set_t;
 
-  typedef enum logic [ResidualWidth-1:0] {
+  typedef enum logic [ResidualCodeWidth-1:0] {
     ResidualPlusOne    = 2'b00,
     ResidualPlusThree  = 2'b01,
     ResidualMinusOne   = 2'b10,
@@ -182,7 +178,6 @@ module gfbc_predict
     end
   end
 
-  // data registers load in every clock, and only the valid bits mark a block
   always_ff @(posedge clk_i) begin
     load_source_q <= load_source_d;
   end

@@ -46,7 +46,6 @@ module gfbc_predict_error
   end
 
   // sideband delay
-  // every data register loads in every clock and only the valid bits mark a block
   always_ff @(posedge clk_i) begin
     sideband_q[0] <= sideband_i;
     for (int unsigned stage = 1; stage < Stages; stage++) begin
