@@ -101,6 +101,11 @@ them. The names are used in the tables that follow.
    * - register rules
      - access rules of every register, W1C and counter reads meeting a VSYNC,
        interrupt masking (cases that select it)
+   * - status clear
+     - a W1C of UNDERRUN, OVERRUN or GEOMETRY whose access phase ends one
+       clock before, in or one clock after the clock of its event, with
+       STATUS, the counter and ``irq_o`` checked after it (frames that ask for
+       it)
    * - APB
      - PREADY low in reset, high in every access phase after it, no unknown
        read data, an access in the first clock after every reset
@@ -144,6 +149,11 @@ Test cases
    * - ``width_1914``
      - ``ppc2_i3``
      - a short last block at two pixels per clock
+   * - ``one_beat_lines``
+     - ``ppc4_i1``
+     - frames of 4x8, 3x9 and 2x5 whose input and scan lines are one DE beat
+       each, with the next HSYNC in the clock after it, so banks are released
+       and refilled at the shortest line
    * - ``partial_window``
      - ``ppc4_i1``
      - windows inside, clipped by and outside the frame
@@ -242,6 +252,12 @@ Test cases
    * - ``registers``, ``registers_default``
      - ``ppc4_i1``, ``ppc4_i3``
      - every register rule, with overruns, underruns and a geometry error
+   * - ``status_clear_at_event``
+     - ``ppc4_i1``
+     - a late scan row, words dropped by a full FIFO and lines with an extra
+       beat, each in four frames of the same timing, where the first finds
+       the event clock from ``irq_o`` and the others clear the bit one clock
+       before, in and one clock after it
    * - ``reset_write_pending``, ``reset_write_pending_window``
      - ``ppc4_i1``, ``ppc2_i3``
      - reset while a write is presented and withheld
@@ -414,7 +430,7 @@ happened.
      - ``scan_past_width_c``, ``scan_past_height_c``, ``scan_disabled_c``,
        ``scan_odd_last_line_c``
    * - Row cache: rows fetched once, in order, two rows ahead
-     - every case
+     - every case, ``one_beat_lines``
      - reads
      -
    * - Row cache: underrun shows the fill color and is counted
@@ -486,9 +502,11 @@ happened.
      - writes, scan pixels, registers
      - ``settings_at_vsync_c``
    * - Requests that meet: status clear with a hardware event
-     - ``registers``
-     - register rules
-     - ``status_clear_at_event_c``
+     - ``registers``, ``status_clear_at_event``
+     - register rules, status clear
+     - ``status_clear_at_underrun_c``, ``status_clear_at_overrun_c``,
+       ``status_clear_at_geometry_c``, ``status_clear_at_input_frame_c``,
+       ``status_clear_at_scan_frame_c``
    * - Requests that meet: counter read in the clock of an increment
      - ``registers``
      - register rules
@@ -596,8 +614,11 @@ the words delivered and taken and the line and beat of each side.
        edge of that side
    * - ``settings_at_vsync_c``
      - a settings register is written in the clock of a VSYNC rising edge
-   * - ``status_clear_at_event_c``
-     - a STATUS bit is cleared in the clock of its own event
+   * - ``status_clear_at_underrun_c``, ``status_clear_at_overrun_c``,
+       ``status_clear_at_geometry_c``, ``status_clear_at_input_frame_c``,
+       ``status_clear_at_scan_frame_c``
+     - the access phase of a W1C of that STATUS bit is in the clock of its
+       event
    * - ``counter_read_at_increment_c``
      - IN_FRAMES or SCAN_FRAMES is read in the clock of its increment
    * - ``size_clamped_c``
@@ -686,6 +707,11 @@ exclusions.
      - 97.8
 
 All 60 cover points were hit, and line and branch coverage meet the target.
+The single cover point of a status clear in the clock of its event was split
+afterwards into one point per STATUS event bit. The five points were checked
+on the instrumented ``ppc4_i1`` build with ``registers``, which hits the two
+frame bits, and ``status_clear_at_event``, which hits the other three.
+``make coverage`` has not been run since the split.
 ``commit_both_c`` is hit by the register access checks of ``registers`` as
 well as by the frames committed with both bits.
 
@@ -714,9 +740,6 @@ be shown by the measures above.
    * - write FIFO depths other than 16 at the top level
      - builds at depths 4 and 8 running the ``overrun`` case (the arbiter
        testbench runs depths 4, 8 and 16)
-   * - a W1C clear of UNDERRUN, OVERRUN or GEOMETRY in the clock of its event
-     - a testbench task that places the clear from the event it expects, as
-       is done for the frame bits
    * - a line of another length inside a frame, blanking lines inside the
        active area, and VSYNC held high across the end of a reset
      - video and scan drivers that take a per-line length and a reset placed

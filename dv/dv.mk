@@ -9,7 +9,7 @@ DV_MODEL := $(wildcard dv/model/*.py)
 
 # the longest cases start first so that a parallel run ends with the short ones
 DV_LONG_CASES := full_2560 scan_120hz free_phase sweep_720_ppc4_i2 edge_last_store_word \
-	edge_overrun_saturation
+	edge_overrun_saturation stress_random_start_ppc2
 DV_ALL_CASES := $(sort $(basename $(notdir $(wildcard dv/tests/cases/*.json))))
 DV_CASES := $(filter $(DV_ALL_CASES),$(DV_LONG_CASES)) $(filter-out $(DV_LONG_CASES),$(DV_ALL_CASES))
 

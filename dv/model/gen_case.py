@@ -28,14 +28,18 @@ FRAME_OPTIONS = ("program_line", "reset_after_writes", "scan_reset_line", "in_li
                  "in_stall_line", "in_stall_clocks", "scan_stall_line", "scan_stall_clocks",
                  "stray_win_x0", "stray_win_x1", "commit_at_scan_vsync", "stray_vsync",
                  "stray_fill", "scan_cut_row", "reset_clocks", "reset_at_start", "vsync_in_reset",
-                 "apb_setup_in_reset", "early_start")
+                 "apb_setup_in_reset", "early_start", "status_clear_bit", "status_clear_clock")
 
 # frame options that change the register sequence and need serial mode
 SERIAL_OPTIONS = ("program_line", "reset_after_writes", "scan_reset_line", "input_run",
                   "commit_at_vsync", "reset_all", "scan_reset_after_reads", "in_stall_line",
                   "scan_stall_line", "commit_at_scan_vsync", "stray_vsync", "scan_cut_row",
                   "reset_clocks", "reset_at_start", "vsync_in_reset", "apb_setup_in_reset",
-                  "early_start")
+                  "early_start", "status_clear_bit", "status_clear_clock")
+
+# frame options that leave the APB port to a status clear placed in the frame
+CLEAR_COMPANIONS = ("status_clear_bit", "status_clear_clock", "in_stall_line", "in_stall_clocks",
+                    "scan_stall_line", "scan_stall_clocks", "in_lines", "in_beats", "scan_check")
 
 # optional timing values passed to the testbench unchanged
 TIMING_OPTIONS = ("scan_extra_beats", "scan_extra_lines", "watchdog", "scan_lag_clocks")
@@ -286,6 +290,35 @@ def check_sequence(case):
                                        or frames[k + 1]["commit"] == "none"):
             raise CaseError("frame %d: reset_all needs an input frame and a committed frame after it"
                             % k)
+        check_status_clear(frames, k)
+
+
+def check_status_clear(frames, k):
+    """A status clear finds its frame by counting the frames each source has run, and measures
+    the event clock in an earlier frame of the same stimulus."""
+    frame = frames[k]
+    if "status_clear_clock" in frame and "status_clear_bit" not in frame:
+        raise CaseError("frame %d: status_clear_clock needs status_clear_bit" % k)
+    if "status_clear_bit" not in frame:
+        return
+    bit = int(frame["status_clear_bit"])
+    clock = int(frame.get("status_clear_clock", 0))
+    if bit > 2 or clock > 3:
+        raise CaseError("frame %d: status_clear_bit is 0 to 2 and status_clear_clock 0 to 3" % k)
+    if clock and not any(int(before.get("status_clear_bit", -1)) == bit
+                         and not int(before.get("status_clear_clock", 0)) for before in frames[:k]):
+        raise CaseError("frame %d: no frame before it measures the event of STATUS bit %d" % (k, bit))
+    if any(not input_runs(before) or "scan_cut_row" in before for before in frames[:k + 1]):
+        raise CaseError("frame %d: a status clear needs every frame up to it to run its input and "
+                        "its scan once" % k)
+    others = [name for name in FRAME_OPTIONS if name in frame and name not in CLEAR_COMPANIONS]
+    if others:
+        raise CaseError("frame %d: %s meets the status clear on the APB port" % (k, others[0]))
+    if k + 1 < len(frames):
+        upcoming = frames[k + 1]
+        if "program_line" in upcoming or upcoming.get("commit_at_vsync") \
+                or upcoming.get("commit_at_scan_vsync"):
+            raise CaseError("frame %d: the next frame's commit meets the status clear" % k)
 
 
 def input_runs(frame):

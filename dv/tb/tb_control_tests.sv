@@ -640,4 +640,161 @@ module tb_control_tests
     tb_gfbc.u_apb.read_check(RegStatus, 32'h18);
   endtask
 
+  // A W1C of UNDERRUN, OVERRUN or GEOMETRY placed against the clock of its event. A frame with
+  // status_clear_clock 0 finds the event clock from the rise of irq_o, counted from the VSYNC of
+  // the side that raises the bit. Later frames with the same stimulus end the access phase of the
+  // clear one clock before (1), in (2) or one clock after (3) that clock.
+  longint unsigned event_offset  [StatusEvents];
+  bit              event_measured[StatusEvents];
+
+  initial begin
+    @(posedge tb_gfbc.clk);
+    for (int unsigned frame = 0; frame < tb_gfbc.frames; frame++) begin
+      string prefix;
+      prefix = $sformatf("f%0d_status_clear_", frame);
+      if (tb_gfbc.plusarg_given({prefix, "bit"}))
+        clear_at_event(frame, tb_gfbc.plusarg_int({prefix, "bit"}, 0), tb_gfbc.plusarg_int(
+                       {prefix, "clock"}, 0));
+    end
+  end
+
+  function automatic bit source_busy(bit scan_side);
+    return scan_side ? tb_gfbc.u_scan.busy : tb_gfbc.u_video.busy;
+  endfunction
+
+  function automatic int unsigned source_frames(bit scan_side);
+    return scan_side ? tb_gfbc.u_scan.frames_started : tb_gfbc.u_video.frames_started;
+  endfunction
+
+  function automatic logic source_vsync(bit scan_side);
+    return scan_side ? tb_gfbc.scan_vsync : tb_gfbc.vid_vsync;
+  endfunction
+
+  // Signals are sampled at the falling edge, where cycle is the number of the clock in progress,
+  // and every task returns right after a rising edge so that an APB transfer can start there.
+  task automatic wait_clock(longint unsigned clock);
+    do @(negedge tb_gfbc.clk); while (cycle < clock);
+  endtask
+
+  task automatic frame_vsync(bit scan_side, int unsigned frame, output longint unsigned clock);
+    logic previous;
+    previous = 1'b1;
+    forever begin
+      @(negedge tb_gfbc.clk);
+      if (source_frames(scan_side) > frame) break;
+      previous = source_vsync(scan_side);
+    end
+    if (source_frames(scan_side) != frame + 1 || source_vsync(scan_side) !== 1'b1 || previous)
+      fail($sformatf("the VSYNC of frame %0d was not seen in its first clock", frame));
+    clock = cycle;
+    @(posedge tb_gfbc.clk);
+  endtask
+
+  task automatic irq_around(longint unsigned event_clock, output logic [2:0] seen);
+    for (int unsigned clock = 0; clock < 3; clock++) begin
+      wait_clock(event_clock + clock);
+      seen[clock] = tb_gfbc.irq;
+    end
+  endtask
+
+  task automatic clear_at_event(int unsigned frame, int unsigned bit_index, int unsigned step);
+    bit                                 scan_side;
+    bit                                 counted;
+    string                              side;
+    logic            [ApbAddrWidth-1:0] counter;
+    logic            [ApbDataWidth-1:0] mask;
+    logic            [ApbDataWidth-1:0] previous;
+    logic            [ApbDataWidth-1:0] updated;
+    logic            [ApbDataWidth-1:0] status;
+    logic            [             2:0] seen;
+    longint unsigned                    vsync_clock;
+    longint unsigned                    event_clock;
+    longint unsigned                    access_clock;
+    string                              placement;
+    if (bit_index > StatusGeometry || step > 3)
+      fail($sformatf(
+           "frame %0d: status_clear_bit %0d and status_clear_clock %0d", frame, bit_index, step));
+    if (step != 0 && !event_measured[bit_index])
+      fail($sformatf("frame %0d: no event clock of STATUS bit %0d measured before", frame, bit_index
+           ));
+    scan_side = bit_index == StatusUnderrun;
+    side = scan_side ? "scan" : "input";
+    counted = bit_index != StatusGeometry;
+    counter = bit_index == StatusUnderrun ? RegUnderruns : RegOverruns;
+    mask = 32'h1 << bit_index;
+
+    frame_vsync(scan_side, frame, vsync_clock);
+    stage = $sformatf("STATUS bit %0d cleared against its event in %s frame %0d", bit_index, side,
+                      frame);
+    tb_gfbc.u_apb.write(RegStatus, mask);
+    write_irq_enable(mask);
+    previous = 0;
+    if (counted) tb_gfbc.u_apb.read(counter, previous);
+    if (tb_gfbc.irq !== 1'b0) fail("the event came before the clear was placed");
+
+    // measure
+    if (step == 0) begin
+      do begin
+        @(negedge tb_gfbc.clk);
+        if (!source_busy(scan_side))
+          fail($sformatf(
+               "%s frame %0d ended without an event of STATUS bit %0d", side, frame, bit_index));
+      end while (tb_gfbc.irq !== 1'b1);
+      event_offset[bit_index]   = cycle - 1 - vsync_clock;
+      event_measured[bit_index] = 1;
+      $display("STATUS bit %0d set in clock %0d after %s VSYNC %0d", bit_index,
+               event_offset[bit_index], side, frame);
+      @(posedge tb_gfbc.clk);
+    end else begin
+
+      // place the access phase
+      event_clock = vsync_clock + event_offset[bit_index];
+      access_clock = event_clock + step - 2;
+      placement = step == 1 ? "one clock before" : step == 2 ? "in the clock of" : "one clock after";
+      if (cycle + 2 >= access_clock)
+        fail($sformatf(
+             "clock %0d after %s VSYNC %0d is too early for the clear",
+             access_clock - vsync_clock,
+             side,
+             frame
+             ));
+      wait_clock(access_clock - 2);
+      @(posedge tb_gfbc.clk);
+      fork
+        tb_gfbc.u_apb.write(RegStatus, mask);
+        irq_around(event_clock, seen);
+      join
+      @(posedge tb_gfbc.clk);
+      if (seen != {step != 3, 2'b10})
+        fail($sformatf(
+             "irq_o %b, %b, %b from the event clock on, clear ending %s the event",
+             seen[0],
+             seen[1],
+             seen[2],
+             placement
+             ));
+
+      // outcome
+      tb_gfbc.u_apb.read(RegStatus, status);
+      if (status[bit_index] !== (step != 3))
+        fail(
+            $sformatf(
+            "STATUS %08h after a clear ending %s the event of bit %0d", status, placement, bit_index
+            ));
+      if (counted) begin
+        tb_gfbc.u_apb.read(counter, updated);
+        if (updated !== previous + 1)
+          fail($sformatf(
+               "counter %03h went from %0d to %0d over one event", counter, previous, updated));
+      end
+      $display("STATUS bit %0d reads %0d after a clear ending %s its event in %s frame %0d",
+               bit_index, status[bit_index], placement, side, frame);
+    end
+
+    write_irq_enable(32'h0);
+    if (!source_busy(scan_side))
+      fail($sformatf(
+           "the clear of STATUS bit %0d ran past the end of %s frame %0d", bit_index, side, frame));
+  endtask
+
 endmodule

@@ -236,6 +236,7 @@ module tb_cover
   logic [ApbAddrWidth-1:0] apb_offset;
   logic commit_write;
   logic settings_write;
+  logic status_write;
 
   assign apb_access = apb_req_i.psel && apb_req_i.penable && apb_rsp_i.pready;
   assign apb_write = apb_access && apb_req_i.pwrite;
@@ -244,6 +245,7 @@ module tb_cover
   assign commit_write = apb_write && apb_offset == RegCommit;
   assign settings_write = apb_write && apb_offset inside {RegCtrl, RegFrameSize, RegWindowX,
       RegWindowY, RegFill};
+  assign status_write = apb_write && apb_offset == RegStatus;
 
   // clocks in reset after rst_ni rises, and the first clock after reset
   logic [ResetLag:0] release_history;
@@ -399,14 +401,21 @@ module tb_cover
   settings_at_vsync_c :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
       settings_write && (vid_rise || scan_rise));
-  status_clear_at_event_c :
+  status_clear_at_underrun_c :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
-      apb_write && apb_offset == RegStatus && (
-      apb_req_i.pwdata[StatusInputFrame] && vid_rise ||
-      apb_req_i.pwdata[StatusScanFrame] && scan_rise ||
-      apb_req_i.pwdata[StatusOverrun] && overrun ||
-      apb_req_i.pwdata[StatusUnderrun] && underrun ||
-      apb_req_i.pwdata[StatusGeometry] && geometry_error));
+      status_write && apb_req_i.pwdata[StatusUnderrun] && underrun);
+  status_clear_at_overrun_c :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      status_write && apb_req_i.pwdata[StatusOverrun] && overrun);
+  status_clear_at_geometry_c :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      status_write && apb_req_i.pwdata[StatusGeometry] && geometry_error);
+  status_clear_at_input_frame_c :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      status_write && apb_req_i.pwdata[StatusInputFrame] && vid_rise);
+  status_clear_at_scan_frame_c :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      status_write && apb_req_i.pwdata[StatusScanFrame] && scan_rise);
   counter_read_at_increment_c :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
       apb_read && (apb_offset == RegInputFrames && vid_rise ||

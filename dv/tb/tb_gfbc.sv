@@ -39,6 +39,29 @@ module tb_gfbc
 
   assign block_rst_n = reset_release[ResetLag-1];
 
+  // power-up of the reset stages
+  // A stage whose random initial value is 0 gives the simulator no falling edge, so its unit
+  // would keep random state until the first clock edge, where silicon clears on the level. Each
+  // stage output is held high for the first half nanosecond, so its fall clears the unit before
+  // the first edge.
+  initial begin
+    force u_dut.u_assembler.u_reset_stage.rst_no = 1'b1;
+    force u_dut.u_palette.u_reset_stage.rst_no = 1'b1;
+    force u_dut.u_predict.u_reset_stage.rst_no = 1'b1;
+    force u_dut.u_packer.u_reset_stage.rst_no = 1'b1;
+    force u_dut.u_arbiter.u_reset_stage.rst_no = 1'b1;
+    force u_dut.u_decoder.u_reset_stage.rst_no = 1'b1;
+    force u_dut.u_control.u_reset_stage.rst_no = 1'b1;
+    #0.5;
+    release u_dut.u_assembler.u_reset_stage.rst_no;
+    release u_dut.u_palette.u_reset_stage.rst_no;
+    release u_dut.u_predict.u_reset_stage.rst_no;
+    release u_dut.u_packer.u_reset_stage.rst_no;
+    release u_dut.u_arbiter.u_reset_stage.rst_no;
+    release u_dut.u_decoder.u_reset_stage.rst_no;
+    release u_dut.u_control.u_reset_stage.rst_no;
+  end
+
   // ports
   logic                    vid_de;
   logic                    vid_hsync;
@@ -731,7 +754,7 @@ module tb_gfbc
   endtask
 
   function automatic bit program_line_reached(int line);
-    return u_video.busy && u_video.active_line == line && vid_de;
+    return u_video.active_line == line && vid_de;
   endfunction
 
   // serial mode, each input frame written completely before its scan frame
