@@ -320,6 +320,37 @@ Test cases
        ``reset_all_ports_read_pulse``)
      - several
      - each named by the condition it reduces
+   * - ``stress_window_commits``
+     - ``ppc4_i3``
+     - 60 frames of changing sizes and windows (empty, last row, last column)
+       with commits at every place the testbench offers, stray register
+       writes, self-refresh frames and DE gaps, ready low a quarter of the time
+   * - ``stress_gaps_bursts_720``
+     - ``ppc4_i2``
+     - one-clock blanking and dense DE gaps on both sides, ready withheld in
+       bursts of 4 to 16 clocks and twice for 500 clocks (words dropped and
+       counted), sizes up to 4095 clamped
+   * - ``stress_sizes_ppc2``
+     - ``ppc2_i4``
+     - 36 frames from 1x1 to 2560 wide and 1600 high with odd sizes, random
+       windows and commit places, and the latency rule
+   * - ``stress_resets``
+     - ``ppc2_i3``
+     - 48 frames with every reset placement of the testbench, each followed
+       by more frames
+   * - ``stress_coherent_refresh``
+     - ``ppc2_i3``
+     - 40 coherent frames at the earliest lag, some with the input disabled,
+       window changes and COMMIT_NOW, with the block and commit phase checks
+   * - ``stress_free_phase_720``
+     - ``ppc4_i2``
+     - free-running scan beside partial-window writes at width 717 and odd
+       heights, ready low one clock in eight
+   * - ``stress_random_start_ppc2``
+     - ``ppc2_i4``
+     - a randomized sequence of sizes, windows, commits and stray writes on
+       seed 1003, whose random initial state once failed an assertion in the
+       first clock of reset
 
 The required quality figures (PSNR over the generated set and palette error
 against SciPy) are measured on the reference model by ``make quality``. They
@@ -744,8 +775,9 @@ be shown by the measures above.
        active area, and VSYNC held high across the end of a reset
      - video and scan drivers that take a per-line length and a reset placed
        at any clock
-   * - frame counters wrapping and UNDERRUNS and OVERRUNS saturating
-     - not reachable in simulation time, so not tested
+   * - frame counters wrapping and UNDERRUNS saturating
+     - not reachable in simulation time, so not tested (OVERRUNS saturating
+       is shown by ``edge_overrun_saturation``)
    * - a scan read and an input write of the same word in adjacent clocks
      - the order is free, and the blocks check accepts either word, so no
        case aims at it
