@@ -394,7 +394,8 @@ module gfbc_control
   // decoded in the setup phase to keep the apb inputs off the load enables, which relies on
   // paddr, pwrite and pwdata holding into the access phase
   assign commit_setup = response_load && apb_req_i.pwrite &&
-      {word_addr, AlignedLane} == RegCommit && (wdata[CommitLinked] || wdata[CommitNow]);
+      {word_addr, AlignedLane} == RegCommit &&
+      (wdata[CommitLinked] || wdata[CommitNow]);
 
   for (genvar copy = 0; copy < LoadCopies; copy++) begin : gen_commit
     localparam int unsigned Low = copy * CommitSlice;
