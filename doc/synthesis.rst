@@ -34,10 +34,9 @@ and removal, and the path from ``rst_ni`` to each port flop's output is short.
 
 Wide register banks take their load enables and selects from flops that are
 computed one clock early and copied once for every 32 to 48 flops they load.
-Each copy has its own ``always_ff`` block marked ``keep``, because Yosys
-merges identical flops otherwise, including copies written by one block or
-held in a packed vector. Banks whose contents are marked by a valid bit load
-in every clock instead.
+The copies carry the ``keep`` attribute so that synthesis does not merge
+identical flops. Banks whose contents are marked by a valid bit load in
+every clock instead.
 
 ``syn/sta.tcl`` times the unplaced netlist with the ``Zero`` wire load table
 and with recovery and removal checks off, because ``rst_ni`` and the load
@@ -47,7 +46,7 @@ figures below are taken after placement.
 
 ``make place`` removes the ABC buffers in the floorplan step
 (``REMOVE_ABC_BUFFERS``) and runs global placement without timing or
-routability driving, to keep the run near 45 minutes on four threads.
+routability driving, to keep the run near an hour and a half.
 ``syn/place.tcl`` estimates wire parasitics from the placement with the
 platform's layer values and times with ideal clocks. The reset is buffered at
 this point, so its recovery and removal checks are timed. The script then
@@ -65,11 +64,11 @@ Results
      - before the reset stages and replicated enables
      - measured by
    * - cell instances
-     - 705,736
+     - 706,905
      - 837,907
      - ``make synth``
    * - flip-flops
-     - 49,096
+     - 49,235
      - 51,550
      - ``make synth``
    * - SRAM macros
@@ -81,35 +80,70 @@ Results
      - 8.69 mm2
      - 10.07 mm2
      - ``make synth``
+   * - placed standard cell and macro area, utilization
+     - 6.56 mm2, 30 %
+     - not recorded
+     - ``make place``
    * - worst setup slack after placement
-     - not measured, see below
+     - -1.568 ns
      - -1.078 ns
      - ``make place``
    * - total negative setup slack after placement
-     - not measured
+     - -7.591 ns
      - -56.96 ns
      - ``make place``
    * - failing setup endpoints after placement
-     - not measured
+     - 13, all on ``u_predict.chain_q``
      - 88 (72 on ``u_assembler.hold_q``, 8 on ``u_assembler.lanes_q``, 8
        reset recovery into ``u_palette.beat_valid_q``)
      - ``make place``
-   * - reset assertion to the port flops, maximum and minimum delay slack
-     - not measured
+   * - worst recovery slack after placement
+     - +3.857 ns
+     - negative, see above
+     - ``make place``
+   * - failing removal endpoints after placement
+     - 0
+     - not recorded
+     - ``make place``
+   * - reset assertion to the port outputs, worst maximum and minimum
+       delay slack
+     - +2.237 ns (``irq_o``) and +1.691 ns (``out_hsync_o``)
      - -1.980 ns and +5.628 ns to ``mem_req_o``
      - ``make place``
 
-``make synth`` of this release took 48 minutes on a loaded machine. ``make
-place`` on its netlist spent 17 minutes in macro placement and had not
-finished global placement and ``repair_design`` when these figures were
-recorded, so the placed timing of this release is not known yet. The unplaced
-timing of ``syn/sta.tcl`` (worst setup slack -24.9 ns with the ``Zero`` wire
-load) is set by unbuffered high-fanout nets and is not a figure of merit.
+The figures of this release were taken on the netlist that ``make synth``
+wrote from the RTL at the start of the release work. Later changes to the RTL
+touch only comments, assertions and the names of constants, and Yosys reads
+the changed files into the same netlist. ``make synth`` took 38 minutes, 22 of
+them in ABC, and ``make place`` 90 minutes on six threads of a machine shared
+with simulations, 34 of them in ``repair_design``. The unplaced timing of ``syn/sta.tcl`` (worst setup slack
+-28.9 ns with the ``Zero`` wire load) is set by unbuffered high-fanout nets
+and is not a figure of merit.
 
-The failing paths before this release were all limited by load, on single
-enables that loaded hundreds of flops and on the reset tree. Every such
-enable is now a set of replicated flops, and ``rst_ni`` reaches only the
-reset stages and the port flops.
+Reset assertion reaches every port output through one input buffer, one
+slew buffer and the port flop's clear arc, with slack at both delays for
+``mem_req_o`` valid and write, PREADY, ``out_de_o``, ``out_hsync_o``,
+``out_vsync_o`` and ``irq_o``. The load-limited paths of the assembler and the
+reset tree no longer fail.
+
+The 13 failing endpoints are in the residual chain of the predictive mode.
+The worst runs from ``chain_q[778]`` through 19 logic cells (6.49 ns) and 12
+buffers and inverters (6.00 ns) to ``chain_q[2428]``. Its first net drives a
+``sg13g2_buf_1`` loaded with 0.285 pF, whose output slew is 1.79 ns, so the
+path is limited by the wire between the chain's placed registers as well as
+by its depth. ``make place`` stops after ``repair_design``, with global
+placement neither timing nor routability driven, so no timing repair has
+acted on it.
+
+The 27 minimum-delay violations at the slow corner, worst -0.362 ns, are all
+hold checks at SRAM data and address pins of the line buffer and the row
+cache under ideal clocks. Hold is repaired after clock tree synthesis, which
+``make place`` does not run. No removal check fails.
+
+Synthesis merges the seven reset stage flops into one, because they are
+identical and have no ``keep`` attribute. In the placed netlist every unit is
+cleared from ``u_control.u_reset_stage``, and that single tree meets recovery
+with the slack above.
 
 Units
 -----

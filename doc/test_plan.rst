@@ -678,8 +678,8 @@ models, the assertion blocks and the constant functions of the package and
 the RAM wrapper are excluded, each with its reason in
 ``dv/coverage/exclusions.txt``.
 
-The figures below were measured by ``make coverage`` on all 73 cases, all of
-which passed, in 557 s of wall time with eight runs at a time (the
+The figures below were measured by ``make coverage`` on all 89 cases, all of
+which passed, in 588 s of wall time with eight runs at a time (the
 instrumented builds included). Lines and branches are counted after the
 exclusions.
 
@@ -737,12 +737,10 @@ exclusions.
      - 395 / 404
      - 97.8
 
-All 60 cover points were hit, and line and branch coverage meet the target.
-The single cover point of a status clear in the clock of its event was split
-afterwards into one point per STATUS event bit. The five points were checked
-on the instrumented ``ppc4_i1`` build with ``registers``, which hits the two
-frame bits, and ``status_clear_at_event``, which hits the other three.
-``make coverage`` has not been run since the split.
+All 64 cover points were hit, and line and branch coverage meet the target.
+A status clear in the clock of its event has one cover point for each STATUS
+event bit. ``registers`` hits the two frame bits and ``status_clear_at_event``
+the other three.
 ``commit_both_c`` is hit by the register access checks of ``registers`` as
 well as by the frames committed with both bits.
 

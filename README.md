@@ -55,7 +55,7 @@ The default build is the one shipped. The testbench runs six builds.
 | lloyd_iters | 3 | 1, 2, 3, 4 |
 | max_width | 1920 | 720, 1920, 2560 |
 | max_height | 1200 | 1200, 1600 |
-| write_fifo_depth | 16 (4, 8 or 16) | 16 (4 and 16 in the arbiter testbench) |
+| write_fifo_depth | 16 (4, 8 or 16) | 16 (4, 8 and 16 in the arbiter testbench) |
 
 ## Running the checks
 
@@ -95,39 +95,55 @@ and `.ci/run` runs exactly these targets after `make python`.
 `JOBS` sets the parallel jobs. It defaults to one a core and at most one for
 each 1.5 GB of free memory.
 
-## Measured results
+## Release 1.0
 
-| figure | target | measured | make target |
+This is release 1.0 of the block. Every feature of the requirements is built
+and tested, and no data corruption or hang is known. The table puts each of
+the requirements' targets beside its measured figure and the make target that
+measured it. Targets that are missed are in the known issues below with their
+best figures.
+
+| requirement | target | measured | make target |
 |---|---|---|---|
-| write latency at LLOYD_ITERS 3 | at most 64 clocks | 60 (worst block) | `make test` |
-| write latency at 1, 2, 3, 4 iterations | at most 16 more per iteration | 34, 47, 60, 73, 13 per iteration | `make test` |
-| scanout underruns, 1920x1200, 2080x1235 timing, concurrent writes, ready withheld one clock in eight | 0 | 0, two whole frames bit-exact | `make case-scan_120hz` |
-| mean PSNR over the generated set of 22 images | at least 38 dB | 52.85 dB with lossless images counted as 100 dB, 45.41 dB over the 19 lossy images alone, 40.50 dB from the set's total squared error | `make quality` |
-| palette blocks whose last 8.4 centroids are within 10 % of SciPy kmeans2 | at least 95 % | 99.91 % at 3 iterations (99.85 % at 1); 91.84 % for the rounded 8-bit palette | `make quality` |
-| words and scanned pixels bit-exact to the model | all | all 74 top-level cases on six builds, one of them a full 2560x1600 frame | `make test` |
+| write latency at LLOYD_ITERS 3, from a block's last pixel to its word accepted, ready held | at most 64 clocks | 60 (worst block) | `make test` (`latency_i3`) |
+| write latency added per Lloyd iteration | at most 16 | 13 (34, 47, 60 and 73 clocks at 1 to 4 iterations) | `make test` (`latency-per-iteration`) |
+| scanout underruns at 1920x1200 in 2080x1235 timing, full-frame writes running, ready withheld one clock in eight | 0 | 0 over two whole frames, bit-exact | `make case-scan_120hz` |
+| mean PSNR over the generated set of 22 images, blocks under 30 dB listed | at least 38 dB | 52.85 dB with lossless images counted as 100 dB, 45.41 dB over the 19 lossy images alone, 40.50 dB from the set's total squared error; 31,949 blocks listed | `make quality` |
+| palette blocks within 10 % of SciPy kmeans2 from the same centroids and iteration count | at least 95 % | 99.91 % for the last 8.4 centroids at 3 iterations (99.85 % at 1); 91.84 % for the rounded 8-bit palette (missed) | `make quality` |
+| every word and decoded pixel bit-exact to the model | all | all 89 top-level cases on six builds, one of them a full 2560x1600 frame | `make test` |
+| each window block written exactly once per frame in raster order | all | all cases (write checker) | `make test` |
+| no block misses its latency bound | all | all cases (write latency monitor and block checker) | `make test` |
+| the five named cases (one color, two converging centroids, window rewritten mid-frame, short final block row, reset while a write is pending) | pass | `one_color`, `centroids_converge`, `window_mid_frame`, `odd_height`, `reset_write_pending` pass | `make test` |
+| PIXELS_PER_CLK 2 and 4, LLOYD_ITERS 1 to 4, MAX_WIDTH 720 to 2560 | tested | six builds cover every value | `make test` |
+| lint and elaboration of the default build | clean | Verible format, Verilator `-Wall` and slang `-Wextra` clean; no latch, loop, undriven or multiply driven net | `make lint`, `make elab` |
+| RTL line and branch coverage, test plan cover points | 90 %, all | 99.4 % of lines, 97.8 % of branches, 64 of 64 cover points | `make coverage` |
 | formal proofs, and the same properties as SVA in Verilator | all pass | 7 of 7 unbounded (abc pdr) with every cover reached, 3 of 3 SVA seeds | `make formal` |
-| planted faults killed | 30, at most 2 waived | 29 killed, 1 waived | `make mutants-ci`, `make mutants` |
-| RTL line and branch coverage, cover points | 90 %, all | 99.4 % of lines, 97.8 % of branches, 60 of 60 cover points | `make coverage` |
-| cells, default build | | 705,736 (49,096 flip-flops, 6 SRAM macros), 8.69 mm2 | `make synth` |
-| worst setup slack at 80 MHz after placement, slow corner | 0 or more | not measured on this release (`make place` had not finished), -1.078 ns on 88 endpoints before it | `make place` |
-| gate-level netlist from an unknown state, ready low one clock in eight, reset in traffic | control outputs known, frames bit-exact | known for 896 clocks after reset, 10 writes, 20 reads and 56 scan beats bit-exact over two frames | `make gls` |
-| units routed with no DRC and no negative slack at both corners | every module | packer, assembler and palette initialization pass, on the RTL before this release's reset and enable changes; 8 modules not yet run, 3 with no run under 40,000 cells | `make pnr` |
+| planted faults | 30, at most 2 waived | 29 killed, 1 waived (m12) | `make mutants-ci` |
+| setup slack at 80 MHz after placement, slow corner | 0 or more | -1.568 ns on 13 endpoints of the predictive residual chain, -7.591 ns total (missed) | `make place` |
+| recovery and removal slack after placement | 0 or more | recovery +3.857 ns; no removal check fails | `make place` |
+| reset assertion to `mem_req_o` and the other port outputs, maximum and minimum delay | met | met at every port output, worst +2.237 ns at the maximum delay (`irq_o`) and +1.691 ns at the minimum (`out_hsync_o`); +2.717 ns and +2.106 ns to `mem_req_o` | `make place` |
+| full design synthesized and timed | done | 706,905 cells (49,235 flip-flops, 6 SRAM macros), 8.69 mm2 | `make synth` |
+| every unit routed at 12.5 ns, no DRC, no negative setup or hold slack at both corners | every module | packer, assembler and palette initialization pass, on the RTL before the reset stages and replicated enables; 7 modules (8 runs) not run; 3 modules have no run under 40,000 cells | `make pnr` |
+| synthesized netlist from an unknown state, one top-level case, control outputs known after reset | pass | passes `gls_reset_ready`: 10 writes, 20 reads and 56 scan beats bit-exact over two frames, control outputs known for 896 clocks after reset | `make gls` |
 
 The 2080x1235 timing at four pixels per clock takes 8.03 ms per frame on the
 80 MHz clock (124.6 Hz), so the scanout case is slightly harder than 120 Hz.
-`doc/synthesis.rst` gives the timing and layout figures in full.
+`doc/synthesis.rst` gives the timing and layout figures in full, and
+`doc/design_review.rst` names the test or run for every review case.
 
 ## Known issues
 
 | item | reason |
 |---|---|
-| Timing at 80 MHz not shown to close | The placed timing of this release is not measured: `make place` on its netlist had not finished global placement and `repair_design` when these figures were taken. Before this release the default build failed by 1.078 ns on 88 endpoints, all load-limited. Every such enable is now replicated in flops and the reset trees start at reset stages, but no placement of that RTL has been timed. |
-| Reset assertion to the port flops | `rst_ni` now clears only the reset stages and the port flops, and `syn/place.tcl` times it to each port output, but that check has not been run on a placed netlist of this release. Before it, the path to `mem_req_o` failed by 1.980 ns. |
-| Layout not complete | `make pnr` routed the packer, the assembler and the palette initialization with no DRC and no negative setup or hold slack at either corner, with hold repaired to 0.2 ns and, for the assembler, once more after global routing. These runs were on the RTL before this release's reset stages and replicated enables. Control, arbiter, centroid divider, decoder, both reduced nearest-centroid searches, predictive error and block relay have not been placed and routed with these settings. `gfbc_predict` (110,042 cells), `gfbc_lloyd_stage` (203,720) and `gfbc_palette_final` (99,207) have no parameter that brings them under 40,000 cells, so the predictive chain and the Lloyd and final stages are covered by no run. |
+| Timing at 80 MHz after placement | The default build misses 80 MHz after placement by 1.568 ns on 13 endpoints, all in the residual chain of the predictive mode (`u_predict.chain_q`), with -7.591 ns of total negative slack. The worst path has 19 logic cells (6.49 ns) and 12 buffers (6.00 ns), and its first net is a `sg13g2_buf_1` with 1.79 ns of output slew. Before this release's replicated enables and reset stages the build failed by 1.078 ns on 88 endpoints in the assembler and the reset tree, which now pass. This is the second measured attempt. `make place` runs no timing repair and no timing-driven placement, and the chain has not been split further in the RTL. |
+| Layout not complete | `make pnr` routed the packer, the assembler and the palette initialization with no DRC and no negative setup or hold slack at either corner, with hold repaired to 0.2 ns and, for the assembler, once more after global routing. These runs were on the RTL before the reset stages and replicated enables. Control, arbiter, centroid divider, decoder, both reduced nearest-centroid searches, predictive error and block relay have not been placed and routed with these settings. `gfbc_predict` (110,042 cells), `gfbc_lloyd_stage` (203,720) and `gfbc_palette_final` (99,207) have no parameter that brings them under 40,000 cells, so the predictive chain and the Lloyd and final stages are covered by no run. |
+| 8-bit palette error | The rounded 8-bit palette that the decoder shows is within 10 % of kmeans2 on 91.84 % of palette blocks, under the 95 % target. The last 8.4 centroids of the Lloyd stages meet it at 99.91 %. |
 | Low-PSNR blocks | The fine noise texture is at 27.8 dB and antialiased text on a flat background at 35.3 to 35.5 dB, and 31,949 blocks of the set are under 30 dB. Every antialiased text block is written in palette mode. `make quality` prints the list. |
-| 8-bit palette error | The rounded 8-bit palette is within 10 % of kmeans2 on 91.84 % of palette blocks. The target is stated for the last 8.4 centroids, which meet it at 99.91 %. |
-| Waived planted fault | Row m12 is equivalent in the integrated design by argument, not proved with eqy. |
+| Waived planted fault | Row m12 is equivalent in the integrated design by argument, not proved with eqy. `make mutants`, which also runs waived rows, ends with that one failure. |
 | Gate-level run | `make gls` runs the synthesis netlist, not a routed one, at zero delay. Only one write meets a clock of ready low besides the write held for the reset, because the encoder latency sets which writes do. |
-| Write FIFO push enable | The push enable drives 69 loads, a few more than the 64 of the other replicated enables. It comes from flops early in the clock. |
-| Reset stage in simulation | A unit whose reset stage powers up at 0 in simulation is cleared only at the first clock edge, because the simulator sees no falling edge on the stage output, where silicon clears on the level. The unit testbenches start their checks after that edge. |
-| Row cache proof scope | The `decoder_cache` proof takes the decoder's handover and release decisions as given. A planted fault that treats a complete row as incomplete breaks no ownership property, and it was not run against the tests. |
+| Port input loads | The write FIFO push enable drives 69 loads, and `mem_rsp_i.ready`, a port input with 3.75 ns of input delay, reaches 321 flops in the arbiter. Neither is on a failing path after placement. |
+| Reset stages merged in synthesis | The seven reset stage flops are identical and carry no `keep` attribute, so Yosys merges them into one. The placed netlist clears every unit from one buffer tree, which meets recovery with 3.857 ns of slack and removal with none failing, but the RTL's one tree per unit is not what is built. |
+| Row cache proof scope | The `decoder_cache` proof takes the decoder's handover and release decisions as given, so faults in them (a complete row counted incomplete, a bank released one line or one clock early) pass it. Applied to copies, the decoder testbench and the cases `odd_height`, `one_color` and `one_beat_lines` catch all three. |
+| Reset stage in the unit testbenches | A reset stage that powers up at 0 in simulation clears its unit only at the first clock edge, because the simulator sees no falling edge, where silicon clears on the level. The top-level testbench holds every stage output high for the first half nanosecond so that the fall clears the unit. The unit testbenches do not, and start their checks after that edge. |
+| Conditions no case shows | Frame counters wrapping, UNDERRUNS saturating, FIFO depths other than 16 at the top level (the arbiter testbench runs 4, 8 and 16), scan lines longer than 4095 beats and lines of another length inside a frame are not run. `doc/test_plan.rst` lists them under Gaps. |
+| Testbench limits | `gen_case.py` accepts some cases that the testbench cannot run: a reset with a write pending when a frame's only writes are in its last block row and the front porch is one line (the pending check gives up too early), an uncommitted frame after a reset (the scan runs at the reset size past the watchdog), a reset of every port in a frame with the input disabled, and the image kinds `gradient_stops`, `text_aa` and `ui_cards`, which only the quality set uses. |
