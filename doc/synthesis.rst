@@ -113,8 +113,10 @@ Results
 
 The figures of this release were taken on the netlist that ``make synth``
 wrote from the RTL at the start of the release work. Later changes to the RTL
-touch only comments, assertions and the names of constants, and Yosys reads
-the changed files into the same netlist. ``make synth`` took 38 minutes, 22 of
+touch only comments, assertions and the names of constants. Elaborated and
+flattened by Yosys with ``SYNTHESIS`` defined, the changed files give the
+same netlist as the synthesized ones, apart from the name of one internal
+wire. ``make synth`` took 38 minutes, 22 of
 them in ABC, and ``make place`` 90 minutes on six threads of a machine shared
 with simulations, 34 of them in ``repair_design``. The unplaced timing of ``syn/sta.tcl`` (worst setup slack
 -28.9 ns with the ``Zero`` wire load) is set by unbuffered high-fanout nets
