@@ -5,9 +5,11 @@ module gfbc_reset_stage (
 );
 
   // release waits one edge to launch the reset tree from a flop with a whole period for
-  // recovery and removal
+  // recovery and removal, and the keep attribute stops synthesis from merging the identical
+  // stages of the units into one tree
   logic released_q;
 
+  (* keep *)
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       released_q <= 1'b0;
