@@ -6,7 +6,14 @@ jobs=$2
 shift 2
 syn=$(cd "$(dirname "$0")" && pwd)
 
-# module and parameters, smallest first
+# Up to three runs side by side, because a run of 30,000 cells takes up to 8 GB and three
+# fill the memory of a 24 GB machine. The cores are shared among the runs.
+lanes=${PNR_LANES:-3}
+[ "$lanes" -ge 1 ] && [ "$lanes" -le 3 ] || { echo "pnr: PNR_LANES must be 1 to 3"; exit 1; }
+cores=$(( jobs / lanes ))
+[ "$cores" -ge 1 ] || cores=1
+
+# module and parameters, largest first so that the long runs start early
 # The whole design is far past the cell limit at which a block is routed whole,
 # so each unit is routed alone. A unit over the limit is replaced by its
 # sub-modules, and the nearest-centroid search by one group of two points,
@@ -14,33 +21,31 @@ syn=$(cd "$(dirname "$0")" && pwd)
 units=("$@")
 if [ ${#units[@]} -eq 0 ]; then
   units=(
-    gfbc_block_relay
+    "gfbc_nearest_centroid Points 2 PointGroups 1"
+    gfbc_predict_error
+    "gfbc_nearest_centroid CoordWidth 8 Points 2 PointGroups 1"
+    gfbc_palette_init
+    gfbc_decoder
+    gfbc_centroid_divider
+    gfbc_arbiter
+    gfbc_assembler
     gfbc_control
     gfbc_packer
-    gfbc_assembler
-    gfbc_arbiter
-    gfbc_centroid_divider
-    gfbc_decoder
-    gfbc_palette_init
-    # one group of two points, as in the Lloyd stage and in the final assignment
-    "gfbc_nearest_centroid Points 2 PointGroups 1"
-    "gfbc_nearest_centroid CoordWidth 8 Points 2 PointGroups 1"
-    gfbc_predict_error
+    gfbc_block_relay
   )
 fi
 cell_limit=40000
 
-failed=0
-table="unit cells routed drc setup_slow hold_slow setup_fast hold_fast minutes verdict"
-for entry in "${units[@]}"; do
+# one run, its line of the table written to its folder
+run_unit() {
+  local entry=$1 unit params name results start flow minutes cells verdict slack
   read -r unit params <<< "$entry"
   name=${entry// /_}
   results=$build/$name/reports/ihp-sg13g2/gfbc/base
-  mkdir -p "$build/$name"
+  rm -rf "${build:?}/$name" && mkdir -p "$build/$name"
   start=$(date +%s)
-  echo "pnr: $entry"
   (cd "$build/$name" && GFBC_UNIT=$unit GFBC_PARAMS=$params make -f "$FLOW_HOME/Makefile" \
-    DESIGN_CONFIG="$syn/config.mk" NUM_CORES="$jobs" \
+    DESIGN_CONFIG="$syn/config.mk" NUM_CORES="$cores" \
     POST_FINAL_REPORT_TCL="$syn/pnr_report.tcl" > flow.log 2>&1)
   flow=$?
   minutes=$(( ($(date +%s) - start + 59) / 60 ))
@@ -62,13 +67,28 @@ for entry in "${units[@]}"; do
     awk -v slack="${value[$slack]}" 'BEGIN { exit !(slack ~ /^-?[0-9.]+$/ && slack >= 0) }' ||
       verdict=fail
   done
-  if [ $verdict = fail ]; then
-    failed=1
-    echo "pnr: $entry failed, see $build/$name/flow.log"
-  fi
-  table+=$'\n'"$name ${cells:--} ${value[routed]} ${value[drc]} ${value[setup_slow]} ${value[hold_slow]}"
-  table+=" ${value[setup_fast]} ${value[hold_fast]} $minutes $verdict"
-  unset value
+  echo "$name ${cells:--} ${value[routed]} ${value[drc]} ${value[setup_slow]}" \
+    "${value[hold_slow]} ${value[setup_fast]} ${value[hold_fast]} $minutes $verdict" \
+    > "$build/$name/line"
+  echo "pnr: $entry $verdict after $minutes min, see $build/$name/flow.log"
+}
+
+for entry in "${units[@]}"; do
+  while [ "$(jobs -rp | wc -l)" -ge "$lanes" ]; do
+    wait -n
+  done
+  echo "pnr: $entry started on $cores cores"
+  run_unit "$entry" &
+done
+wait
+
+failed=0
+table="unit cells routed drc setup_slow hold_slow setup_fast hold_fast minutes verdict"
+for entry in "${units[@]}"; do
+  name=${entry// /_}
+  line=$(cat "$build/$name/line" 2>/dev/null) || line="$name - - - - - - - - fail"
+  [[ $line == *" pass" ]] || failed=1
+  table+=$'\n'"$line"
 done
 
 echo
