@@ -22,7 +22,7 @@ units=("$@")
 if [ ${#units[@]} -eq 0 ]; then
   units=(
     "gfbc_nearest_centroid Points 2 PointGroups 1"
-    gfbc_predict_error
+    gfbc_predict_channel
     "gfbc_nearest_centroid CoordWidth 8 Points 2 PointGroups 1"
     gfbc_palette_init
     gfbc_decoder

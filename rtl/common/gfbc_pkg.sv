@@ -43,7 +43,7 @@ package gfbc_pkg;
 
   // fixed latencies
   localparam int unsigned ScanLatency = 8;
-  localparam int unsigned PredictLatency = 10;
+  localparam int unsigned PredictLatency = 14;
 
   // derived sizes
   // each function reads only some fields of the configuration

@@ -189,14 +189,24 @@ module gfbc_palette
       centroid_valid[stage] == (beat_valid_q[Start] && !beat_last_q[Start]));
   end
 
+  // a shift register in place of $past, which verilator limits in depth
+  logic [PredictLatency-1:0] tap_history_q;
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      tap_history_q <= '0;
+    end else begin
+      tap_history_q <= {tap_history_q[PredictLatency-2:0], tap_valid_o};
+    end
+  end
+
   TapBeforeResult :
   assert property (@(posedge clk_i) disable iff (!rst_n)
     tap_valid_o |-> ##PredictLatency result_valid_o);
 
   ResultAfterTap :
-  assert property (@(posedge clk_i) disable iff (!rst_n) result_valid_o |-> $past(
-      tap_valid_o, PredictLatency
-  ));
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+    result_valid_o |-> tap_history_q[PredictLatency-1]);
 
   FixedLatency :
   assert property (@(posedge clk_i) disable iff (!rst_n)

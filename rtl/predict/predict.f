@@ -1,2 +1,2 @@
-rtl/predict/gfbc_predict_error.sv
+rtl/predict/gfbc_predict_channel.sv
 rtl/predict/gfbc_predict.sv
