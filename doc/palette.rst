@@ -57,7 +57,7 @@ Ports
      - reordered entries, indices of pixels 1 to 15, palette error and address
 
 With ``block_valid_i`` in clock 0, ``result_valid_o`` is high in clock
-``14 + 13 * lloyd_iters`` and ``tap_valid_o`` exactly ``PredictLatency`` (10)
+``14 + 13 * lloyd_iters`` and ``tap_valid_o`` exactly ``PredictLatency`` (14)
 clocks earlier. The outputs carry valid data only in the clock of their valid
 pulse.
 
@@ -227,6 +227,12 @@ clock 4.
 Lloyd stage
 ~~~~~~~~~~~
 
+``gfbc_lloyd_stage`` has no logic of its own. It contains three sub-modules:
+``gfbc_nearest_centroid`` for the assignment (clocks ``b`` to ``b + 5`` below),
+``gfbc_cluster_update`` for the cluster sums, the counts, the dividends and the
+relay of the input centroids (clocks ``b + 6`` to 8), and
+``gfbc_centroid_divider`` for the division (clocks 9 to 12).
+
 Clocks are counted from the entry of the first beat. Steps that work on each
 beat run in clock ``b`` and ``b + 1`` for the two beats.
 
@@ -273,6 +279,12 @@ registered matches, so the select of the dividend in clock 8 is a flop.
 
 Final stage
 ~~~~~~~~~~~
+
+``gfbc_palette_final`` has no logic of its own either. It contains
+``gfbc_palette_result`` and ``gfbc_nearest_centroid``. ``gfbc_palette_result``
+rounds the centroids into the palette, which it passes to the search, and takes
+back the index and distance of every point for the error, the reorder and the
+result register. It also holds the palette and address relays.
 
 .. list-table::
    :header-rows: 1
@@ -420,6 +432,50 @@ clock registers the concatenation and the product ``h l`` of every channel,
 and the second adds the six operands of a distance. A squarer, a sum
 and a compare are never chained in one clock. The other long paths are the
 eight-operand cluster sums and the three chained divide steps.
+
+Layout units
+------------
+
+The Lloyd stage and the final stage are each far past the 40,000 cells at
+which a unit is placed and routed alone, so layout covers them through their
+sub-modules. Every register-to-register path of the two
+stages lies inside one sub-module, except the paths from one sub-module into
+the next. Each of those has only a register, or a register and a 2:1 select, on
+one side of the port. The index and distance of the search are selected from
+its last registers by ``second_pair_q``, and the palette leaves
+``gfbc_palette_result`` through the rounding adders and ends at the first
+registers of the search. The short side is taken to fit in the 3.75 ns that
+the unit constraints give every port, so the run of the other side times the
+whole path. No run checks the short side against that budget.
+
+.. list-table:: Unit runs that cover the Lloyd stage and the final stage
+   :header-rows: 1
+
+   * - run
+     - cells
+     - covers
+   * - ``gfbc_palette_result``
+     - 2,979
+     - rounding, relays, error, reorder and result of the final stage
+   * - ``gfbc_cluster_update``
+     - 8,704
+     - cluster sums, counts, dividends and centroid relay of a Lloyd stage
+   * - ``gfbc_centroid_divider``
+     - 9,773
+     - the divider of a Lloyd stage
+   * - ``gfbc_nearest_centroid CoordWidth 8 Points 2 PointGroups 1``
+     - 10,625
+     - one group of the search of the final stage
+   * - ``gfbc_nearest_centroid Points 2 PointGroups 1``
+     - 22,599
+     - one group of the search of a Lloyd stage
+
+Only the search needs a reduced size. ``Points`` and ``PointGroups`` set the
+number of points and of centroid copies, and every group of two points is the
+same logic with its own copy of the centroids. One group therefore keeps the
+logic depth of every path and the load of every centroid copy. The cluster
+update, the divider and the result are run whole at the sizes of the stages,
+with their relays at full width.
 
 Origin of the method
 --------------------

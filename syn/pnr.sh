@@ -25,11 +25,13 @@ if [ ${#units[@]} -eq 0 ]; then
     gfbc_predict_channel
     "gfbc_nearest_centroid CoordWidth 8 Points 2 PointGroups 1"
     gfbc_palette_init
+    gfbc_cluster_update
     gfbc_decoder
     gfbc_centroid_divider
     gfbc_arbiter
     gfbc_assembler
     gfbc_control
+    gfbc_palette_result
     gfbc_packer
     gfbc_block_relay
   )

@@ -17,33 +17,19 @@ module gfbc_lloyd_stage
 
   localparam int unsigned Channels = 3;
   localparam int unsigned FractionBits = CentroidWidth - ChannelWidth;
-  localparam int unsigned BeatSumWidth = ChannelWidth + $clog2(BlockCols);
   localparam int unsigned SumWidth = ChannelWidth + $clog2(BlockPixels);
-  localparam int unsigned BeatCountWidth = $clog2(BlockCols) + 1;
   localparam int unsigned CountWidth = $clog2(BlockPixels) + 1;
   localparam int unsigned DividendWidth = SumWidth + FractionBits;
   localparam int unsigned DistanceWidth = 2 * CentroidWidth + 2;
-  localparam int unsigned CentroidCopies = (NearestLatency + 1) / 2 + 1;
 
   typedef channel_t [Channels-1:0] channels_t;
   typedef centroid_channel_t [Channels-1:0] coords_t;
-  typedef logic [BeatSumWidth-1:0] beat_sum_t;
-  typedef logic [SumWidth-1:0] sum_t;
-  typedef logic [BeatCountWidth-1:0] beat_count_t;
-  typedef logic [CountWidth-1:0] count_t;
-  typedef logic [DividendWidth-1:0] dividend_t;
 
   localparam centroid_channel_t CentroidMax = centroid_channel_t'(255 << FractionBits);
 
-  if (FractionBits + 1 != CountWidth) begin : gen_bad_fraction
-    $error("gfbc_lloyd_stage: half the count must fill the fraction bits exactly");
-  end
-
   channels_t [BlockCols-1:0] beat_channels;
-  channels_t [BlockCols-1:0] update_channels;
   coords_t [BlockCols-1:0] scaled_point;
   coords_t [PaletteSize-1:0] centroid_coords;
-  coords_t [PaletteSize-1:0] previous[CentroidCopies];
 
   logic nearest_valid;
   logic nearest_last;
@@ -53,28 +39,14 @@ module gfbc_lloyd_stage
   logic [BlockCols-1:0][DistanceWidth-1:0] nearest_distance;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  logic [PaletteSize-1:0][BlockCols-1:0] member;
-  beat_sum_t [PaletteSize-1:0][Channels-1:0][BlockCols-1:0] cluster_operand;
-  beat_sum_t [PaletteSize-1:0][Channels-1:0] beat_sum;
-  beat_count_t [PaletteSize-1:0] beat_count;
-  logic [PaletteSize-1:0] beat_used;
-  beat_sum_t [1:0][PaletteSize-1:0][Channels-1:0] beat_sum_q;
-  beat_count_t [1:0][PaletteSize-1:0] beat_count_q;
-  logic [PaletteSize-1:0] beat_used_q;
-  logic sum_valid_q;
-  logic [PaletteSize-1:0] empty_q;
-  sum_t [PaletteSize-1:0][Channels-1:0] total_sum;
-  count_t [PaletteSize-1:0] total_count;
-
-  logic dividend_valid_q;
-  dividend_t [PaletteSize-1:0][Channels-1:0] dividend_q;
-  count_t [PaletteSize-1:0] divisor_q;
+  logic cluster_valid;
+  logic [PaletteSize-1:0][Channels-1:0][DividendWidth-1:0] cluster_dividend;
+  logic [PaletteSize-1:0][CountWidth-1:0] cluster_divisor;
 
   logic [PaletteSize-1:0][Channels-1:0][CentroidWidth-1:0] quotient;
 
   // assignment
-  assign beat_channels   = beat_point_i;
-  assign update_channels = update_point_i;
+  assign beat_channels = beat_point_i;
 
   always_comb begin
     for (int unsigned point = 0; point < BlockCols; point++) begin
@@ -104,122 +76,23 @@ module gfbc_lloyd_stage
       .distance_o(nearest_distance)
   );
 
-  // previous centroids
-  // the input centroids are held only for the two beats, so they are relayed until the dividends
-  gfbc_block_relay #(
-      .data_t(coords_t[PaletteSize-1:0]),
-      .Copies(CentroidCopies)
-  ) u_previous (
-      .clk_i (clk_i),
-      .rst_ni(rst_ni),
-      .load_i(beat_valid_i && beat_last_i),
-      .data_i(centroid_coords),
-      .data_o(previous)
+  // cluster sums and dividends
+  gfbc_cluster_update #(
+      .NearestLatency(NearestLatency)
+  ) u_cluster (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .beat_valid_i    (beat_valid_i),
+      .beat_last_i     (beat_last_i),
+      .centroid_i      (centroid_i),
+      .index_valid_i   (nearest_valid),
+      .index_last_i    (nearest_last),
+      .index_i         (nearest_index),
+      .point_i         (update_point_i),
+      .dividend_valid_o(cluster_valid),
+      .dividend_o      (cluster_dividend),
+      .divisor_o       (cluster_divisor)
   );
-
-  // cluster sums of one beat
-  function automatic beat_sum_t tree_sum(beat_sum_t [BlockCols-1:0] value);
-    beat_sum_t [BlockCols-1:0] node;
-    node = value;
-    for (int unsigned span = 1; span < BlockCols; span = span * 2) begin
-      for (int unsigned left = 0; left + span < BlockCols; left = left + 2 * span) begin
-        node[left] = node[left] + node[left+span];
-      end
-    end
-    return node[0];
-  endfunction
-
-  function automatic beat_count_t tree_count(logic [BlockCols-1:0] flag);
-    beat_count_t [BlockCols-1:0] node;
-    for (int unsigned point = 0; point < BlockCols; point++) begin
-      node[point] = beat_count_t'(flag[point]);
-    end
-    for (int unsigned span = 1; span < BlockCols; span = span * 2) begin
-      for (int unsigned left = 0; left + span < BlockCols; left = left + 2 * span) begin
-        node[left] = node[left] + node[left+span];
-      end
-    end
-    return node[0];
-  endfunction
-
-  always_comb begin
-    for (int unsigned centroid = 0; centroid < PaletteSize; centroid++) begin
-      for (int unsigned point = 0; point < BlockCols; point++) begin
-        member[centroid][point] = nearest_index[point] == palette_index_t'(centroid);
-      end
-      beat_count[centroid] = tree_count(member[centroid]);
-      beat_used[centroid]  = |member[centroid];
-      for (int unsigned channel = 0; channel < Channels; channel++) begin
-        for (int unsigned point = 0; point < BlockCols; point++) begin
-          cluster_operand[centroid][channel][point] = member[centroid][point] ?
-              beat_sum_t'(update_channels[point][channel]) : '0;
-        end
-        beat_sum[centroid][channel] = tree_sum(cluster_operand[centroid][channel]);
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      sum_valid_q <= 1'b0;
-    end else begin
-      sum_valid_q <= nearest_valid && nearest_last;
-    end
-  end
-
-  // the beat results shift through two registers without an enable, leaving the second beat in
-  // index 1 and the first in index 0, and emptiness is registered from the index matches of both
-  // beats so that the dividend select is a flop and does not wait for the count adders
-  always_ff @(posedge clk_i) begin
-    beat_sum_q[1]   <= beat_sum;
-    beat_sum_q[0]   <= beat_sum_q[1];
-    beat_count_q[1] <= beat_count;
-    beat_count_q[0] <= beat_count_q[1];
-    beat_used_q     <= beat_used;
-    empty_q         <= ~(beat_used | beat_used_q);
-  end
-
-  // both beats combined
-  always_comb begin
-    for (int unsigned centroid = 0; centroid < PaletteSize; centroid++) begin
-      total_count[centroid] =
-          count_t'(beat_count_q[0][centroid]) + count_t'(beat_count_q[1][centroid]);
-      for (int unsigned channel = 0; channel < Channels; channel++) begin
-        total_sum[centroid][channel] = sum_t'(beat_sum_q[0][centroid][channel])
-            + sum_t'(beat_sum_q[1][centroid][channel]);
-      end
-    end
-  end
-
-  // dividends
-  // floor(n/2) is at most 8 and is concatenated into the fraction bits of 16 S, and an empty
-  // cluster divides its previous centroid by one to keep it
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      dividend_valid_q <= 1'b0;
-    end else begin
-      dividend_valid_q <= sum_valid_q;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    for (int unsigned centroid = 0; centroid < PaletteSize; centroid++) begin
-      if (empty_q[centroid]) begin
-        divisor_q[centroid] <= count_t'(1);
-        for (int unsigned channel = 0; channel < Channels; channel++) begin
-          dividend_q[centroid][channel] <=
-              dividend_t'(previous[CentroidCopies-1][centroid][channel]);
-        end
-      end else begin
-        divisor_q[centroid] <= total_count[centroid];
-        for (int unsigned channel = 0; channel < Channels; channel++) begin
-          dividend_q[centroid][channel] <= {
-            total_sum[centroid][channel], total_count[centroid][CountWidth-1:1]
-          };
-        end
-      end
-    end
-  end
 
   // update
   gfbc_centroid_divider #(
@@ -232,9 +105,9 @@ module gfbc_lloyd_stage
   ) u_divider (
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
-      .valid_i   (dividend_valid_q),
-      .dividend_i(dividend_q),
-      .divisor_i (divisor_q),
+      .valid_i   (cluster_valid),
+      .dividend_i(cluster_dividend),
+      .divisor_i (cluster_divisor),
       .valid_o   (centroid_valid_o),
       .quotient_o(quotient)
   );
@@ -253,25 +126,7 @@ module gfbc_lloyd_stage
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     beat_valid_i && !beat_last_i |=> beat_valid_i && beat_last_i);
 
-  IndexFollowsBeats :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) nearest_valid |-> !$isunknown(
-      nearest_index
-  ));
-
-  CountsCoverBlock :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    sum_valid_q |-> (32'(total_count[0]) + 32'(total_count[1])
-      + 32'(total_count[2]) + 32'(total_count[3])) == BlockPixels);
-
   for (genvar centroid = 0; centroid < PaletteSize; centroid++) begin : gen_check
-    EmptyMeansNoPoints :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-      sum_valid_q |-> empty_q[centroid] == (total_count[centroid] == '0));
-
-    DivisorInRange :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-      dividend_valid_q |-> divisor_q[centroid] inside {[1 : BlockPixels]});
-
     for (genvar channel = 0; channel < Channels; channel++) begin : gen_channel
       CentroidInRange :
       assert property (@(posedge clk_i) disable iff (!rst_ni)
