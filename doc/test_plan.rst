@@ -25,38 +25,59 @@ Builds
      - Lloyd stages
      - max width
      - max height
+     - write FIFO
    * - ``ppc4_i3``
      - 4
      - 3
      - 1920
      - 1200
+     - 16
    * - ``ppc4_i1``
      - 4
      - 1
      - 1920
      - 1200
+     - 16
    * - ``ppc2_i3``
      - 2
      - 3
      - 1920
      - 1200
+     - 16
    * - ``ppc4_i2``
      - 4
      - 2
      - 720
      - 1600
+     - 16
    * - ``ppc2_i4``
      - 2
      - 4
      - 2560
      - 1600
+     - 16
    * - ``ppc4_i4``
      - 4
      - 4
      - 2560
      - 1600
+     - 16
+   * - ``ppc4_i1_f4``
+     - 4
+     - 1
+     - 720
+     - 1200
+     - 4
+   * - ``ppc2_i1_f8``
+     - 2
+     - 1
+     - 720
+     - 1200
+     - 8
 
-Every build has a write FIFO of 16 entries.
+A build whose write FIFO is not 16 entries deep carries the depth in its name.
+The two such builds are kept small, because each build adds to the time of
+``make test-top``.
 
 Checks
 ------
@@ -90,14 +111,17 @@ them. The names are used in the tables that follow.
        clocks after it
    * - scan pixels
      - every lane of every output beat equals the model's decoded frame, or
-       the fill color outside the frame and with the scan disabled
+       the fill color outside the frame and with the scan disabled. A word
+       abandoned by a reset, or dropped in a serial case, is checked against
+       the decode of what the memory holds
    * - blocks
      - in a coherent or free-running case, every scanned block is the decode
        of a word the memory held during the frame
    * - registers
      - reset values, pending copy read-back with clamping, armed flags and
        link, frame counters, UNDERRUNS, OVERRUNS, GEOMETRY, the interrupt and
-       PSLVERR
+       PSLVERR, and GEOMETRY after the writes of every frame that is driven
+       with lines of other lengths (then cleared)
    * - register rules
      - access rules of every register, W1C and counter reads meeting a VSYNC,
        interrupt masking (cases that select it)
@@ -140,6 +164,11 @@ Test cases
    * - ``default_build``
      - ``ppc4_i3``
      - special blocks and a mosaic at the default build
+   * - ``quality_image_kinds``
+     - ``ppc4_i3``
+     - the image kinds of the quality set (stop gradients with and without
+       dithering, antialiased text on a flat and a gradient backdrop, light
+       and dark UI cards) at small sizes
    * - ``odd_height``
      - ``ppc4_i1``
      - odd heights with widths of 5, 13, 21 and 40
@@ -202,6 +231,19 @@ Test cases
    * - ``geometry``, ``geometry_single_line``
      - ``ppc4_i1``
      - short and long lines and frames, a frame with the input off
+   * - ``input_line_lengths``
+     - ``ppc4_i1``
+     - single input lines of another length inside a frame, with DE gaps: a
+       blanking line inside the active area, a long line, a short second line
+       of a pair, a short first line, a short last line of an odd-height
+       frame, a short line above the window, each checked for its writes and
+       GEOMETRY, then a windowed frame
+   * - ``scan_line_lengths``
+     - ``ppc2_i3``
+     - single scan lines of 5, 40, 0 and 1 beats, blanking lines at the top
+       and inside the active area, a short last line of an odd-height frame,
+       a short input line at PPC 2 and a scan line of 4,200 beats, with scan
+       DE gaps
    * - ``random_default``
      - ``ppc4_i3``
      - random sizes, windows and DE gaps
@@ -246,9 +288,32 @@ Test cases
      - ``ppc4_i2``
      - ready withheld for 400,000 clocks over a full 720x1600 frame, so
        OVERRUNS holds at 0xFFFF, then a small frame
+   * - ``overrun_f4``, ``overrun_f8``
+     - ``ppc4_i1_f4``, ``ppc2_i1_f8``
+     - the stimulus of ``overrun`` with a write FIFO of 4 and of 8 entries
+   * - ``overrun_exact_f4``, ``overrun_exact_f8``
+     - ``ppc4_i1_f4``, ``ppc2_i1_f8``
+     - the stimulus of ``overrun_exact_count``, where 32 words are delivered
+       into a stall from an empty FIFO, so OVERRUNS must be 32 minus the
+       depth (28 and 24)
+   * - ``write_pressure_f4``, ``write_pressure_f8``
+     - ``ppc4_i1_f4``, ``ppc2_i1_f8``
+     - ready low at random in 70% and 85% of the clocks under writes at the
+       peak rate, so the FIFO fills and drains repeatedly and words are
+       dropped and counted, with windows, a linked commit and widths up to
+       720
    * - ``underrun``, ``abandoned_read``
      - ``ppc4_i3``, ``ppc2_i3``
      - ready withheld in the scan frame, so rows are abandoned
+   * - ``underruns_saturate``
+     - ``ppc4_i1``
+     - an 8x1200 scan frame with 3-clock lines run 116 times with ready low
+       for 405,000 clocks, so more than 65,535 rows are late and UNDERRUNS
+       holds at 0xFFFF, then frames with ready high
+   * - ``frame_counters_past_16_bits``
+     - ``ppc4_i1``
+     - 65,540 VSYNC pulses on both sides with the input and the scan
+       disabled, so IN_FRAMES and SCAN_FRAMES count past 0xFFFF
    * - ``registers``, ``registers_default``
      - ``ppc4_i1``, ``ppc4_i3``
      - every register rule, with overruns, underruns and a geometry error
@@ -261,6 +326,16 @@ Test cases
    * - ``reset_write_pending``, ``reset_write_pending_window``
      - ``ppc4_i1``, ``ppc2_i3``
      - reset while a write is presented and withheld
+   * - ``reset_write_pending_last_row``
+     - ``ppc4_i1``
+     - reset while a write is withheld in a frame whose only writes are in
+       its last block row, with a front porch of one line, so the write is
+       presented after the video has ended
+   * - ``reset_then_uncommitted``
+     - ``ppc4_i1_f4``
+     - a reset in a scan line, then a frame without a commit, whose input and
+       scan run at the reset settings (disabled, 720x1200), then a committed
+       frame
    * - ``scan_reset``, ``reset_after_read``
      - ``ppc4_i1``
      - reset in a scan line and right after a read is taken
@@ -268,6 +343,10 @@ Test cases
      - ``ppc4_i3``
      - reset with every port busy, and an access on every port in the first
        clock after it
+   * - ``reset_all_ports_input_disabled``
+     - ``ppc2_i1_f8``
+     - the same reset in a frame with the input disabled, so no word waits in
+       the FIFO
    * - ``reset_one_clock_write_burst``
      - ``ppc4_i3``
      - reset for one clock while a write in the middle of a block row is
@@ -285,6 +364,11 @@ Test cases
    * - ``reset_vsync_in_reset``
      - ``ppc4_i3``
      - both VSYNCs in the last clock of reset, which must not start a frame
+   * - ``reset_vsync_held``
+     - ``ppc4_i3``
+     - both VSYNCs high from the last clock of reset into the first clock
+       after it, which must start a frame because the value before counts as
+       low
    * - ``reset_apb_setup_in_reset``
      - ``ppc4_i3``
      - an APB write whose setup phase is in the last clock of reset, which
@@ -371,8 +455,10 @@ happened.
      - cases
      - checks
      - cover points
-   * - Configuration: PPC 2 and 4, 1 to 4 Lloyd stages, widths 720 to 2560
-     - every build, the sweep and latency cases
+   * - Configuration: PPC 2 and 4, 1 to 4 Lloyd stages, widths 720 to 2560,
+       write FIFO of 4, 8 and 16 entries
+     - every build, the sweep and latency cases, the ``_f4`` and ``_f8``
+       cases
      - writes, scan pixels
      -
    * - Configuration: CONFIG and MAX_SIZE read the build
@@ -384,16 +470,18 @@ happened.
      - registers, scan pixels
      -
    * - Video timing: frame start at the VSYNC rising edge, also in the first
-       clock after reset
-     - every case, ``reset_video_first_clock``
+       clock after reset and with VSYNC already high in the last clock of it
+     - every case, ``reset_video_first_clock``, ``reset_vsync_held``
      - writes, registers
      - ``vid_vsync_after_reset_c``, ``scan_vsync_after_reset_c``
    * - Video timing: the DE beats of line 0 from the clock after the VSYNC
      - ``reset_video_first_clock``
      - writes
      -
-   * - Video timing: DE gaps inside a line, blanking lines not counted
-     - ``random_*``, sweep cases
+   * - Video timing: DE gaps inside a line, blanking lines not counted, also
+       inside the active area
+     - ``random_*``, sweep cases, ``input_line_lengths``,
+       ``scan_line_lengths``
      - writes
      - ``de_gap_c``
    * - Compressed word: palette and predictive layouts
@@ -442,8 +530,9 @@ happened.
      - every case
      - writes
      - ``peak_rate_c``
-   * - Input side: geometry errors
-     - ``geometry``, ``geometry_single_line``, ``registers``
+   * - Input side: geometry errors, also from one line of another length
+     - ``geometry``, ``geometry_single_line``, ``registers``,
+       ``input_line_lengths``
      - writes, registers
      - ``geometry_error_c``
    * - Write latency: bound, and one clock more for a block completed one
@@ -455,8 +544,9 @@ happened.
      - every case
      - scan timing
      -
-   * - Scan side: fill color outside the frame and with the scan disabled
-     - every serial case, ``enables``
+   * - Scan side: fill color outside the frame and with the scan disabled,
+       scan lines of any length
+     - every serial case, ``enables``, ``scan_line_lengths``
      - scan pixels
      - ``scan_past_width_c``, ``scan_past_height_c``, ``scan_disabled_c``,
        ``scan_odd_last_line_c``
@@ -464,8 +554,9 @@ happened.
      - every case, ``one_beat_lines``
      - reads
      -
-   * - Row cache: underrun shows the fill color and is counted
-     - ``underrun``, ``abandoned_read``, ``registers``
+   * - Row cache: underrun shows the fill color and is counted, UNDERRUNS
+       holds at 0xFFFF
+     - ``underrun``, ``abandoned_read``, ``registers``, ``underruns_saturate``
      - scan pixels, registers
      - ``underrun_c``
    * - Row cache: data of an abandoned row is dropped
@@ -497,7 +588,8 @@ happened.
      - scan pixels
      - ``stale_read_data_c``
    * - Frame memory port: FIFO full, the word dropped and counted
-     - ``overrun``, ``registers``
+     - ``overrun``, ``registers``, the ``overrun_*`` and ``write_pressure_*``
+       cases
      - writes, registers
      - ``fifo_full_c``, ``overrun_c``
    * - Reset distribution: in reset for one clock after ``rst_ni`` rises, so
@@ -513,11 +605,13 @@ happened.
      - ``reset_write_pending_c``
    * - Resets: input side, encoder and FIFO in mid-traffic
      - ``reset_write_pending``, ``reset_write_pending_window``,
-       ``reset_one_clock_write_burst``, ``reset_all_ports``
+       ``reset_write_pending_last_row``, ``reset_one_clock_write_burst``,
+       ``reset_all_ports``
      - writes, requests
      - ``reset_write_pending_c``
    * - Resets: read path and scan side
-     - ``scan_reset``, ``reset_after_read``, ``reset_all_ports``
+     - ``scan_reset``, ``reset_after_read``, ``reset_all_ports``,
+       ``reset_all_ports_input_disabled``, ``reset_then_uncommitted``
      - reads, scan pixels, scan timing
      - ``reset_read_pending_c``
    * - Resets: no transfer in reset, an access in the first clock after it
@@ -556,8 +650,9 @@ happened.
      - ``registers``, ``commit_at_scan_vsync``, ``settings_at_vsync``
      - register rules, registers, scan pixels
      - ``commit_both_c``, ``commit_neither_c``
-   * - Register map: PSLVERR, clamping, reserved bits, W1C, interrupt
-     - every case, ``registers``
+   * - Register map: PSLVERR, clamping, reserved bits, W1C, interrupt,
+       frame counters past 16 bits
+     - every case, ``registers``, ``frame_counters_past_16_bits``
      - registers, register rules
      - ``slverr_c``, ``size_clamped_c``, ``irq_c``
 
@@ -764,18 +859,11 @@ be shown by the measures above.
      - ready given one clock at a time so that a read is taken two clocks
        before the first beat of its row, with the block checker deciding the
        word
-   * - a scan line longer than 4095 beats
-     - one scan line with that many extra beats, all showing the fill color
-   * - write FIFO depths other than 16 at the top level
-     - builds at depths 4 and 8 running the ``overrun`` case (the arbiter
-       testbench runs depths 4, 8 and 16)
-   * - a line of another length inside a frame, blanking lines inside the
-       active area, and VSYNC held high across the end of a reset
-     - video and scan drivers that take a per-line length and a reset placed
-       at any clock
-   * - frame counters wrapping and UNDERRUNS saturating
-     - not reachable in simulation time, so not tested (OVERRUNS saturating
-       is shown by ``edge_overrun_saturation``)
+   * - IN_FRAMES and SCAN_FRAMES wrapping from 0xFFFFFFFF to 0
+     - not reachable in simulation time. A wrap takes 2^32 VSYNCs, at least
+       8.6 x 10^9 clocks, which is several days at the 20,000 to 30,000
+       clocks a second that these cases simulate. ``frame_counters_past_16_bits``
+       shows the count carrying past 16 bits instead
    * - a scan read and an input write of the same word in adjacent clocks
      - the order is free, and the blocks check accepts either word, so no
        case aims at it
@@ -791,5 +879,6 @@ never enters the decode, and it stays in the figures as uncovered. The line
 of the decoder row cache that marks a command abandoned while it is presented
 and not taken is not reached at the top level, because the arbiter never
 holds ``fetch_ready`` low in that state. The decoder testbench reaches it, but
-it is not part of the coverage run. The saturation of the scan beat counter is
-the gap of a scan line longer than 4095 beats above.
+it is not part of the coverage run. The saturation of the scan beat counter was
+not reached by the cases measured above. ``scan_line_lengths`` now drives a
+scan line of 4,200 beats, but the coverage run has not been repeated with it.

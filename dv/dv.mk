@@ -1,6 +1,6 @@
 # top-level testbench builds and cases
 
-DV_BUILDS := ppc4_i3 ppc4_i1 ppc2_i3 ppc4_i2 ppc2_i4 ppc4_i4
+DV_BUILDS := ppc4_i3 ppc4_i1 ppc2_i3 ppc4_i2 ppc2_i4 ppc4_i4 ppc4_i1_f4 ppc2_i1_f8
 DV_BUILD_ROOT := $(or $(BUILD),build)
 DV_SIM_DIR := $(DV_BUILD_ROOT)/sim
 DV_CASE_OUT := $(DV_BUILD_ROOT)/cases
@@ -26,6 +26,8 @@ DV_PARAMS_ppc2_i3 := -GPPC=2 -GITERS=3 -GMAX_WIDTH=1920 -GMAX_HEIGHT=1200
 DV_PARAMS_ppc4_i2 := -GPPC=4 -GITERS=2 -GMAX_WIDTH=720 -GMAX_HEIGHT=1600
 DV_PARAMS_ppc2_i4 := -GPPC=2 -GITERS=4 -GMAX_WIDTH=2560 -GMAX_HEIGHT=1600
 DV_PARAMS_ppc4_i4 := -GPPC=4 -GITERS=4 -GMAX_WIDTH=2560 -GMAX_HEIGHT=1600
+DV_PARAMS_ppc4_i1_f4 := -GPPC=4 -GITERS=1 -GMAX_WIDTH=720 -GMAX_HEIGHT=1200 -GFIFO_DEPTH=4
+DV_PARAMS_ppc2_i1_f8 := -GPPC=2 -GITERS=1 -GMAX_WIDTH=720 -GMAX_HEIGHT=1200 -GFIFO_DEPTH=8
 DV_PARAMS_COMMON := -GFIFO_DEPTH=16
 
 # cases whose maximum write latency is compared from one Lloyd stage count to the next
@@ -44,7 +46,7 @@ dv-builds: $(foreach build,$(DV_BUILDS),$(DV_SIM_DIR)/$(build)/Vtb_gfbc)
 $(DV_SIM_DIR)/%/Vtb_gfbc: $(DV_SOURCES)
 	@test -n "$(DV_PARAMS_$*)" || { echo "unknown build $*"; exit 1; }
 	@mkdir -p $(DV_SIM_DIR)/$*
-	$(VERILATOR) $(DV_VFLAGS) $(DV_PARAMS_$*) $(DV_PARAMS_COMMON) -j $(DV_BUILD_JOBS) \
+	$(VERILATOR) $(DV_VFLAGS) $(DV_PARAMS_COMMON) $(DV_PARAMS_$*) -j $(DV_BUILD_JOBS) \
 		--Mdir $(DV_SIM_DIR)/$* -o Vtb_gfbc -f rtl/gfbc.f -f dv/tb/tb.f \
 		> $(DV_SIM_DIR)/$*/build.log 2>&1 || { tail -n 30 $(DV_SIM_DIR)/$*/build.log; exit 1; }
 

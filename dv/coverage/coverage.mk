@@ -17,7 +17,7 @@ cov-builds: $(foreach build,$(DV_BUILDS),$(COV_DIR)/$(build)/Vtb_gfbc)
 $(COV_DIR)/%/Vtb_gfbc: $(DV_SOURCES)
 	@test -n "$(DV_PARAMS_$*)" || { echo "unknown build $*"; exit 1; }
 	@mkdir -p $(COV_DIR)/$*
-	$(VERILATOR) $(COV_VFLAGS) $(DV_PARAMS_$*) $(DV_PARAMS_COMMON) -j $(COV_BUILD_JOBS) \
+	$(VERILATOR) $(COV_VFLAGS) $(DV_PARAMS_COMMON) $(DV_PARAMS_$*) -j $(COV_BUILD_JOBS) \
 		--Mdir $(COV_DIR)/$* -o Vtb_gfbc -f rtl/gfbc.f -f dv/tb/tb.f \
 		> $(COV_DIR)/$*/build.log 2>&1 || { tail -n 30 $(COV_DIR)/$*/build.log; exit 1; }
 

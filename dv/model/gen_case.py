@@ -28,14 +28,20 @@ FRAME_OPTIONS = ("program_line", "reset_after_writes", "scan_reset_line", "in_li
                  "in_stall_line", "in_stall_clocks", "scan_stall_line", "scan_stall_clocks",
                  "stray_win_x0", "stray_win_x1", "commit_at_scan_vsync", "stray_vsync",
                  "stray_fill", "scan_cut_row", "reset_clocks", "reset_at_start", "vsync_in_reset",
-                 "apb_setup_in_reset", "early_start", "status_clear_bit", "status_clear_clock")
+                 "apb_setup_in_reset", "early_start", "status_clear_bit", "status_clear_clock",
+                 "scan_repeat", "vsync_pulses")
+
+# optional per-frame line lengths, [period, beats] pairs over the active line periods of the input
+# or the scan frame, passed to the testbench as "period:beats,..."
+LINE_OPTIONS = ("line_beats", "scan_line_beats")
 
 # frame options that change the register sequence and need serial mode
 SERIAL_OPTIONS = ("program_line", "reset_after_writes", "scan_reset_line", "input_run",
                   "commit_at_vsync", "reset_all", "scan_reset_after_reads", "in_stall_line",
                   "scan_stall_line", "commit_at_scan_vsync", "stray_vsync", "scan_cut_row",
                   "reset_clocks", "reset_at_start", "vsync_in_reset", "apb_setup_in_reset",
-                  "early_start", "status_clear_bit", "status_clear_clock")
+                  "early_start", "status_clear_bit", "status_clear_clock", "scan_repeat",
+                  "vsync_pulses") + LINE_OPTIONS
 
 # frame options that leave the APB port to a status clear placed in the frame
 CLEAR_COMPANIONS = ("status_clear_bit", "status_clear_clock", "in_stall_line", "in_stall_clocks",
@@ -48,11 +54,12 @@ CASE_FIELDS = ("name", "build", "seed", "memory", "timing", "frames", "checks", 
                "reset_access")
 MEMORY_FIELDS = ("ready", "init")
 TIMING_FIELDS = tuple(TIMING_DEFAULTS) + TIMING_OPTIONS + ("scan_gaps", "phase")
-FRAME_FIELDS = tuple(FRAME_DEFAULTS) + FRAME_OPTIONS
+FRAME_FIELDS = tuple(FRAME_DEFAULTS) + FRAME_OPTIONS + LINE_OPTIONS
 CHECKS = ("blocks", "latency_rule", "registers", "commit_phase")
 EXPECT_FIELDS = ("overruns", "underruns", "geometry")
 IMAGE_KINDS = ("solid", "gradient", "noise", "text", "ui", "random", "flat_blocks", "two_level",
-               "low_amplitude", "two_centroids", "blocks", "special", "mosaic")
+               "low_amplitude", "two_centroids", "blocks", "special", "mosaic", "gradient_stops",
+               "text_aa", "ui_cards")
 
 # testbench limits: frames it holds, and reads a scan cut is placed before the end of its row
 MAX_FRAMES = 64
@@ -195,11 +202,34 @@ def check_fields(case):
             if name in frame:
                 count(frame[name], "%s %s" % (where, name), 0, 0xFFFFFF if name == "stray_fill"
                       else None)
+        for name in LINE_OPTIONS:
+            if name in frame:
+                line_lengths(frame, name, where)
         image = frame.get("image", {"kind": "random"})
         if not isinstance(image, dict) or image.get("kind", "random") not in IMAGE_KINDS:
             raise CaseError("%s image must name a kind from %s" % (where, ", ".join(IMAGE_KINDS)))
         if image.get("kind") == "blocks" and "blocks" not in image:
             raise CaseError("%s image of kind blocks has no blocks" % where)
+
+
+def line_lengths(frame, name, where="frame"):
+    """Beats of single line periods, as a dictionary from period to beats."""
+    pairs = frame.get(name, [])
+    if not isinstance(pairs, list) or not all(isinstance(pair, list) and len(pair) == 2
+                                              for pair in pairs):
+        raise CaseError("%s %s must be a list of [period, beats] pairs" % (where, name))
+    lengths = {}
+    for period, beats in pairs:
+        count(period, "%s %s period" % (where, name), 0, 4095)
+        count(beats, "%s %s beats" % (where, name), 0, 0xFFFF)
+        if int(period) in lengths:
+            raise CaseError("%s %s gives period %d twice" % (where, name, int(period)))
+        lengths[int(period)] = int(beats)
+    return lengths
+
+
+def line_plusarg(lengths):
+    return ",".join("%d:%d" % (period, lengths[period]) for period in sorted(lengths))
 
 
 def frame_settings(build, frame):
@@ -246,6 +276,9 @@ def check_sequence(case):
                                         or int(frame["reset_clocks"]) < 1):
             raise CaseError("frame %d: reset_clocks is 1 or more and needs reset_after_writes or "
                             "scan_reset_line" % k)
+        if int(frame.get("vsync_in_reset", 0)) > 2:
+            raise CaseError("frame %d: vsync_in_reset is 1 (a VSYNC in the last clock of reset) or 2 "
+                            "(held high into the first clock after it)" % k)
         if (frame.get("vsync_in_reset") or frame.get("apb_setup_in_reset")) \
                 and not frame.get("reset_at_start"):
             raise CaseError("frame %d: vsync_in_reset and apb_setup_in_reset need reset_at_start" % k)
@@ -290,7 +323,38 @@ def check_sequence(case):
                                        or frames[k + 1]["commit"] == "none"):
             raise CaseError("frame %d: reset_all needs an input frame and a committed frame after it"
                             % k)
+        check_line_options(case, frames, k)
         check_status_clear(frames, k)
+
+
+def check_line_options(case, frames, k):
+    """Line lengths, repeated scan frames and lone VSYNCs, each against the options that meet it."""
+    frame = frames[k]
+    upcoming = frames[k + 1] if k + 1 < len(frames) else {}
+    if "line_beats" in frame:
+        cut = [name for name in ("reset_after_writes", "reset_all") if name in frame]
+        if int(frame.get("vsync_in_reset", 0)) == 1:
+            cut.append("vsync_in_reset")
+        if cut:
+            raise CaseError("frame %d: line_beats meets %s, which cuts the frame short" % (k, cut[0]))
+        if int(case["timing"]["v_front"]) < 1:
+            raise CaseError("frame %d: line_beats needs timing.v_front of 1 or more, so that the "
+                            "last line ends at an HSYNC before the next frame" % k)
+        lines = int(frame.get("in_lines", frame["height"])) if input_runs(frame) else 0
+        beyond = [period for period in line_lengths(frame, "line_beats") if period >= lines]
+        if beyond:
+            raise CaseError("frame %d: line_beats period %d, but the frame sends %d line periods"
+                            % (k, beyond[0], lines))
+    if frame.get("scan_repeat"):
+        meets = "scan_cut_row" in frame or "scan_reset_line" in frame \
+            or "scan_reset_after_reads" in frame or frame.get("stray_vsync") or frame.get("reset_all")
+        if meets or upcoming.get("commit_at_scan_vsync"):
+            raise CaseError("frame %d: scan_repeat needs the scan VSYNCs of the frame to itself"
+                            % k)
+    if frame.get("vsync_pulses") and (frame.get("reset_all") or "program_line" in upcoming
+                                      or upcoming.get("commit_at_vsync")
+                                      or upcoming.get("commit_at_scan_vsync")):
+        raise CaseError("frame %d: vsync_pulses needs the end of the frame to itself" % k)
 
 
 def check_status_clear(frames, k):
@@ -360,6 +424,48 @@ def smaller_frame(frame, width, height, active):
                                                      active.width, active.height))
 
 
+def counted_lines(lines, beats, lengths):
+    """Beats of the lines the block counts, the line periods that carry beats, in order."""
+    return [length for length in (lengths.get(period, beats) for period in range(lines)) if length]
+
+
+def line_geometry(build, settings, counted):
+    """Complete block rows, blocks completed in the row after them and the geometry error of a
+    frame whose lines carry the given beats.
+
+    Beats after the first BEATS of a line and lines from H on are ignored. A short line ends the
+    writes of the frame, except for the blocks it completed before it ended, which happens on the
+    second line of a pair and on the last line of an odd-height frame.
+    """
+    width, height = settings.width, settings.height
+    needed = -(-width // build.pixels_per_clk)
+    error = bool(settings.in_enable) and (len(counted) != height
+                                          or any(beats != needed for beats in counted[:height]))
+    rows = -(-height // 2) if len(counted) >= height else len(counted) // 2
+    partial = 0
+    short = [line for line, beats in enumerate(counted[:height]) if beats < needed]
+    if short and short[0] // 2 < rows:
+        line = short[0]
+        rows = line // 2
+        if line % 2 == 1 or line == height - 1:
+            delivered = counted[line] * build.pixels_per_clk
+            partial = sum(1 for bx in range(-(-width // model.BLOCK_COLS))
+                          if min(model.BLOCK_COLS * bx + 7, width - 1) < delivered)
+    return rows, partial, error
+
+
+def encode_rows(build, image, settings, rows, partial):
+    """Writes of a frame that completes the given block rows and blocks of the row after them."""
+    coords = model.window_blocks(settings, rows, partial)
+    if not coords:
+        return np.zeros(0, dtype=np.int64), np.zeros((0, model.WORD_BYTES), dtype=np.uint8)
+    grid = model.block_grid(image, settings.width, settings.height)
+    bx = np.array([c[0] for c in coords])
+    by = np.array([c[1] for c in coords])
+    words = model.encode_blocks(grid[by, bx], build.lloyd_iters)["words"]
+    return by * build.pitch + bx, words
+
+
 def run_case(case):
     """Model every frame of a case. Returns the initial memory, per-frame records and flags."""
     build = model.BUILDS[case["build"]]
@@ -384,7 +490,7 @@ def run_case(case):
 
         # input frame, whose VSYNC comes before a COMMIT written in the same clock; a VSYNC in the
         # last clock of reset starts no frame, so the lines after it are ignored
-        if input_runs(frame) and frame.get("vsync_in_reset"):
+        if input_runs(frame) and int(frame.get("vsync_in_reset", 0)) == 1:
             active = model.Settings(in_enable=0)
             width, height, lines, beats = input_view(build, frame, active, k)
         elif input_runs(frame):
@@ -397,9 +503,23 @@ def run_case(case):
             lines, beats = 0, 0
         image = images.generate(frame["image"], width, height, int(case["seed"]) * 1000 + k,
                                 build.lloyd_iters)
-        addresses, words = model.encode_frame(build, image, active, lines, beats)
-        if input_runs(frame):
-            geometry |= model.input_geometry(build, active, lines, beats)[2]
+        checked_geometry = None
+        if "line_beats" in frame and input_runs(frame):
+            counted = counted_lines(lines, beats, line_lengths(frame, "line_beats"))
+            if active.in_enable and len(counted) < active.height:
+                raise CaseError("frame %d: line_beats leaves %d lines with beats, fewer than the "
+                                "%d of the frame; add line periods with in_lines"
+                                % (k, len(counted), active.height))
+            rows, partial, error = line_geometry(build, active, counted)
+            addresses, words = encode_rows(build, image, active, rows, partial)
+
+            # GEOMETRY is read after the frame's writes and cleared
+            checked_geometry = geometry or error
+            geometry = False
+        else:
+            addresses, words = model.encode_frame(build, image, active, lines, beats)
+            if input_runs(frame):
+                geometry |= model.input_geometry(build, active, lines, beats)[2]
         if k + 1 < len(frames) and frames[k + 1].get("commit_at_vsync"):
             upcoming = frames[k + 1]
             control.commit(frame_settings(build, upcoming), commit_now(upcoming))
@@ -425,7 +545,14 @@ def run_case(case):
         scan_settings = control.scan_active
         records.append({"image": image, "addresses": addresses, "words": words,
                         "scan": store.scan(scan_settings), "settings": settings,
-                        "input": active, "scan_settings": scan_settings})
+                        "input": active, "scan_settings": scan_settings,
+                        "geometry": checked_geometry})
+
+        # repeated scan frames find the scan side disarmed
+        for _ in range(int(frame.get("scan_repeat", 0))):
+            control.scan_vsync()
+            if control.scan_active != scan_settings:
+                raise CaseError("frame %d: a repeated scan frame would take new settings" % k)
 
         # the scan frame cut short is run again from a scan VSYNC that finds nothing armed
         if "scan_cut_row" in frame:
@@ -443,6 +570,16 @@ def run_case(case):
         if "scan_reset_line" in frame or "scan_reset_after_reads" in frame or frame.get("reset_all"):
             control.reset()
             geometry = False
+
+        # lone VSYNCs on both sides in one clock, each starting a frame without lines
+        pulses = int(frame.get("vsync_pulses", 0))
+        if pulses:
+            if control.input_active.in_enable or control.scan_active.scan_enable \
+                    or control.input_armed or control.scan_armed:
+                raise CaseError("frame %d: vsync_pulses needs the input and the scan disabled and "
+                                "nothing armed after the frame" % k)
+            for _ in range(pulses):
+                control.clock(input_vsync=True, scan_vsync=True)
 
     return init, records, {"geometry": geometry}
 
@@ -548,6 +685,10 @@ def case_args(case, build, records, init):
             "+f%d_commit=%s" % (k, frame["commit"]),
         ]
         args += ["+f%d_%s=%d" % (k, name, int(frame[name])) for name in FRAME_OPTIONS if name in frame]
+        args += ["+f%d_%s=%s" % (k, name, line_plusarg(line_lengths(frame, name)))
+                 for name in LINE_OPTIONS if name in frame]
+        if record["geometry"] is not None:
+            args.append("+f%d_geometry=%d" % (k, int(record["geometry"])))
     return args
 
 
@@ -562,6 +703,8 @@ def check_runs(case, build, records):
     if ready.startswith("stall_scan_") and not coherent:
         raise CaseError("a stall across a scan VSYNC needs timing.mode coherent")
     extra_lines = int(timing.get("scan_extra_lines", 0 if coherent else 1))
+    extra_beats = int(timing.get("scan_extra_beats", 0 if coherent else 1))
+    scan_gaps = round(100 * float(timing.get("scan_gaps", 0.0)))
     gaps = round(100 * float(timing["de_gaps"]))
     slots, tallest = 0, 0
     for frame in case["frames"]:
@@ -577,10 +720,29 @@ def check_runs(case, build, records):
                 and "in_beats" not in frame and (width < active.width or height < active.height):
             raise CaseError("frame %d: %s" % (k, smaller_frame(frame, width, height, active)))
         scan_lines = scan.height + extra_lines
+
+        # a row is fetched during two scan lines, which must cover the fetch budget of the
+        # specification, or the row may be late with ready held
+        if not coherent and scan.scan_enable:
+            beats = -(-scan.width // build.pixels_per_clk) + extra_beats
+            line_clocks = timing["h_blank"] + beats + -(-beats * scan_gaps // 100)
+            budget = -(-(-(-scan.width // 8)) * 8 // 3) + 8
+            if 2 * line_clocks < budget:
+                raise CaseError("frame %d: two scan lines of %d clocks are shorter than the %d "
+                                "clocks a row fetch may take" % (k, line_clocks, budget))
         for name in ("scan_reset_line", "scan_stall_line"):
             if name in frame and int(frame[name]) >= scan_lines:
                 raise CaseError("frame %d: %s %d, but its scan frame has %d lines"
                                 % (k, name, int(frame[name]), scan_lines))
+        if "scan_line_beats" in frame:
+            beyond = [period for period in line_lengths(frame, "scan_line_beats")
+                      if period >= scan_lines]
+            if beyond:
+                raise CaseError("frame %d: scan_line_beats period %d, but its scan frame has %d "
+                                "line periods" % (k, beyond[0], scan_lines))
+        if frame.get("reset_all") and not scan.scan_enable:
+            raise CaseError("frame %d: reset_all needs the scan enabled, for the read in flight at "
+                            "the reset" % k)
         reads = -(-scan.width // 8) * -(-scan.height // 2) if scan.scan_enable else 0
         if "scan_reset_after_reads" in frame and int(frame["scan_reset_after_reads"]) >= reads:
             raise CaseError("frame %d: reset after read %d, but its scan frame makes %d reads"

@@ -50,6 +50,8 @@ BUILDS = {
     "ppc4_i2": Build(pixels_per_clk=4, lloyd_iters=2, max_width=720, max_height=1600),
     "ppc2_i4": Build(pixels_per_clk=2, lloyd_iters=4, max_width=2560, max_height=1600),
     "ppc4_i4": Build(pixels_per_clk=4, lloyd_iters=4, max_width=2560, max_height=1600),
+    "ppc4_i1_f4": Build(pixels_per_clk=4, lloyd_iters=1, max_width=720, write_fifo_depth=4),
+    "ppc2_i1_f8": Build(pixels_per_clk=2, lloyd_iters=1, max_width=720, write_fifo_depth=8),
 }
 
 

@@ -529,8 +529,8 @@ module tb_control_tests
   endtask
 
   // Reset while the video and the scan are in mid-line, a read was taken in the clock before,
-  // words wait in the write FIFO and an APB write is in its access phase. Every port then sees
-  // an access in the first clock after the reset.
+  // words wait in the write FIFO if the input is enabled and an APB write is in its access phase.
+  // Every port then sees an access in the first clock after the reset.
   task automatic reset_all_ports(int unsigned frame);
     frame_timing_t video_timing;
     frame_timing_t panel_timing;
@@ -589,9 +589,9 @@ module tb_control_tests
               0
           ) && mid_line(
               1
-          ) && tb_gfbc.u_writes.words_waiting(
+          ) && (tb_gfbc.u_writes.words_waiting(
               2 * tb_gfbc.u_writes.latency_bound
-          ) > 0)
+          ) > 0 || !tb_gfbc.input_active.in_enable))
         break;
     end
 

@@ -236,9 +236,14 @@ module tb_gfbc
   int              frame_scan_cut_row     [MaxFrames];
   int unsigned     frame_reset_clocks     [MaxFrames];
   int unsigned     frame_reset_start      [MaxFrames];
-  bit              frame_vsync_in_reset   [MaxFrames];
+  int unsigned     frame_vsync_in_reset   [MaxFrames];
   bit              frame_apb_in_reset     [MaxFrames];
   bit              frame_early_start      [MaxFrames];
+  string           frame_line_beats       [MaxFrames];
+  string           frame_scan_line_beats  [MaxFrames];
+  int              frame_geometry         [MaxFrames];
+  int unsigned     frame_scan_repeat      [MaxFrames];
+  int unsigned     frame_vsync_pulses     [MaxFrames];
 
   // register model of the pending, committed, staging and active copies
   settings_t       reset_settings;
@@ -282,6 +287,41 @@ module tb_gfbc
     return value;
   endfunction
 
+  // "period:beats,period:beats" into the line lengths of the video or the scan source
+  function automatic void set_line_beats(bit scan_side, string text);
+    int unsigned numbers[$];
+    int unsigned value;
+    bit          digits;
+    if (scan_side) u_scan.line_beats.delete();
+    else u_video.line_beats.delete();
+    if (text == "") return;
+    value  = 0;
+    digits = 0;
+    for (int index = 0; index <= text.len(); index++) begin
+      if (index < text.len() && text[index] >= 8'h30 && text[index] <= 8'h39) begin
+        value  = value * 10 + int'(text[index] - 8'h30);
+        digits = 1;
+      end else begin
+        if (!digits || (index < text.len() && text[index] != ":" && text[index] != ","))
+          fail($sformatf("bad line lengths %s", text));
+        numbers.push_back(value);
+        value  = 0;
+        digits = 0;
+      end
+    end
+    if (numbers.size() % 2 != 0) fail($sformatf("bad line lengths %s", text));
+    for (int pair = 0; pair < numbers.size(); pair += 2) begin
+      if (scan_side) u_scan.line_beats[numbers[pair]] = numbers[pair+1];
+      else u_video.line_beats[numbers[pair]] = numbers[pair+1];
+    end
+  endfunction
+
+  // builds with a write FIFO of other than 16 entries carry its depth in the name
+  function automatic string build_label();
+    if (FIFO_DEPTH == 16) return $sformatf("ppc%0d_i%0d", PPC, ITERS);
+    return $sformatf("ppc%0d_i%0d_f%0d", PPC, ITERS, FIFO_DEPTH);
+  endfunction
+
   function automatic void read_case();
     string prefix;
     string build_name;
@@ -318,10 +358,8 @@ module tb_gfbc
       fail("case made for another maximum frame size");
     if ($value$plusargs(
             "build=%s", build_name
-        ) && build_name != $sformatf(
-            "ppc%0d_i%0d", PPC, ITERS
-        ))
-      fail($sformatf("case made for build %s", build_name));
+        ) && build_name != build_label())
+      fail($sformatf("case made for build %s, this is %s", build_name, build_label()));
     if (frames == 0 || frames > MaxFrames) fail($sformatf("bad frame count %0d", frames));
     if (mode != "serial" && mode != "coherent") fail($sformatf("unknown mode %s", mode));
     if (h_blank < 1) fail("h_blank must be at least 1");
@@ -376,10 +414,15 @@ module tb_gfbc
       frame_scan_cut_row[frame] = $value$plusargs({prefix, "scan_cut_row=%d"}, line) ? line : -1;
       frame_reset_clocks[frame] = plusarg_int({prefix, "reset_clocks"}, 3);
       frame_reset_start[frame] = plusarg_int({prefix, "reset_at_start"}, 0);
-      frame_vsync_in_reset[frame] = plusarg_int({prefix, "vsync_in_reset"}, 0) != 0;
+      frame_vsync_in_reset[frame] = plusarg_int({prefix, "vsync_in_reset"}, 0);
       frame_apb_in_reset[frame] = plusarg_int({prefix, "apb_setup_in_reset"}, 0) != 0;
       frame_early_start[frame] = plusarg_int({prefix, "early_start"}, 0) != 0 ||
           frame_reset_start[frame] > 0;
+      frame_line_beats[frame] = plusarg_string({prefix, "line_beats"}, "");
+      frame_scan_line_beats[frame] = plusarg_string({prefix, "scan_line_beats"}, "");
+      frame_geometry[frame] = $value$plusargs({prefix, "geometry=%d"}, line) ? line : -1;
+      frame_scan_repeat[frame] = plusarg_int({prefix, "scan_repeat"}, 0);
+      frame_vsync_pulses[frame] = plusarg_int({prefix, "vsync_pulses"}, 0);
       frame_in_lines[frame] = plusarg_int({prefix, "in_lines"}, frame_settings[frame].height);
       frame_in_beats[frame] =
           plusarg_int({prefix, "in_beats"}, div_up(frame_settings[frame].width, PPC));
@@ -390,9 +433,11 @@ module tb_gfbc
            frame_commit_at_vsync[frame] || !frame_input_run[frame] ||
            frame_in_stall_line[frame] >= 0 || frame_scan_stall_line[frame] >= 0 ||
            frame_commit_at_scan[frame] || frame_stray_vsync[frame] != 0 ||
-           frame_scan_cut_row[frame] >= 0 || frame_early_start[frame]) &&
-          mode != "serial")
-        fail($sformatf("frame %0d: resets, stalls and commit timing need serial mode", frame));
+           frame_scan_cut_row[frame] >= 0 || frame_early_start[frame] ||
+           frame_line_beats[frame] != "" || frame_scan_line_beats[frame] != "" ||
+           frame_scan_repeat[frame] != 0 || frame_vsync_pulses[frame] != 0) && mode != "serial")
+        fail($sformatf(
+             "frame %0d: resets, stalls, commit timing and line lengths need serial mode", frame));
       if (frame_commit_at_vsync[frame] && (frame == 0 || !frame_input_run[frame-1] ||
                                            frame_program_line[frame] >= 0))
         fail($sformatf("frame %0d: commit_at_vsync needs an input frame before it", frame));
@@ -402,7 +447,10 @@ module tb_gfbc
       if (frame_stray_vsync[frame] > 2 || frame_stray_vsync[frame] != 0 && !frame_input_run[frame])
         fail($sformatf("frame %0d: stray_vsync is 0, 1 or 2 and needs an input frame", frame));
       if (frame_reset_clocks[frame] == 0) fail($sformatf("frame %0d: reset_clocks is 0", frame));
-      if ((frame_vsync_in_reset[frame] || frame_apb_in_reset[frame]) && frame_reset_start[frame] == 0)
+      if (frame_vsync_in_reset[frame] > 2)
+        fail($sformatf("frame %0d: vsync_in_reset is 0, 1 or 2", frame));
+      if ((frame_vsync_in_reset[frame] != 0 || frame_apb_in_reset[frame]) &&
+          frame_reset_start[frame] == 0)
         fail($sformatf("frame %0d: vsync_in_reset and apb_setup_in_reset need reset_at_start", frame
              ));
       if (frame_reset_start[frame] > 0 && (commit != "none" || !frame_input_run[frame] ||
@@ -615,11 +663,17 @@ module tb_gfbc
   // reset while the write after the first "count" writes of the frame is presented
   task automatic reset_with_write_pending(int unsigned frame, int unsigned count);
     longint unsigned taken;
+    longint unsigned quiet_since;
     taken = u_memory.writes_taken + longint'(count);
     u_memory.hold_writes = taken;
     u_memory.hold_enable = 1;
+
+    // the words of a last block row come after the video has ended, so the search waits for the
+    // later of the last write and the end of the input frame
+    quiet_since = cycle;
     while (!(u_memory.writes_taken >= taken && mem_req.valid && mem_req.write)) begin
-      if (!u_video.busy && cycle > u_writes.last_write_cycle + 2000)
+      if (u_video.busy || u_writes.last_write_cycle > quiet_since) quiet_since = cycle;
+      if (cycle > quiet_since + 2000)
         fail($sformatf("frame %0d has no write pending after %0d writes", frame, count));
       @(posedge clk);
     end
@@ -652,7 +706,9 @@ module tb_gfbc
     $display(
         "reset of %0d clocks before frame %0d, block out of reset from cycle %0d, VSYNCs %s",
         frame_reset_start[frame], frame, cycle + 2,
-        frame_vsync_in_reset[frame] ? "in the last clock of reset" : "in the first clock after it");
+        frame_vsync_in_reset[frame] == 1 ? "in the last clock of reset" :
+        frame_vsync_in_reset[frame] == 2 ? "high from the last clock of reset into the next" :
+        "in the first clock after it");
   endtask
 
   // first access and frame counters after the reset before a frame
@@ -775,6 +831,8 @@ module tb_gfbc
       end
       commit_next = frame + 1 < frames && frame_commit_at_vsync[frame+1];
       if (commit_next) write_settings(frame + 1);
+      set_line_beats(0, frame_line_beats[frame]);
+      set_line_beats(1, frame_scan_line_beats[frame]);
 
       if (frame_reset_all[frame]) begin
         u_control.reset_all_ports(frame);
@@ -785,19 +843,21 @@ module tb_gfbc
 
       stage  = $sformatf("input frame %0d", frame);
       timing = input_timing(frame);
-      if (frame_input_run[frame]) start_input_frame(frame, !frame_vsync_in_reset[frame]);
+      if (frame_input_run[frame]) start_input_frame(frame, frame_vsync_in_reset[frame] != 1);
       else $display("input frame %0d not sent, the video is stopped", frame);
-      if (frame_reset_start[frame] > 0 && !frame_vsync_in_reset[frame]) control_scan_vsync();
+      if (frame_reset_start[frame] > 0 && frame_vsync_in_reset[frame] != 1) control_scan_vsync();
       fork
         if (frame_input_run[frame]) begin
           if (commit_next || write_at_vsyncs) u_video.idle(1);
-          if (frame_reset_start[frame] > 0 && !frame_vsync_in_reset[frame]) u_video.idle(1);
+          if (frame_reset_start[frame] > 0 && frame_vsync_in_reset[frame] == 0) u_video.idle(1);
+          if (frame_reset_start[frame] > 0 && frame_vsync_in_reset[frame] == 2) u_video.blank(0, 1);
           if (frame_early_start[frame]) u_video.run_frame_early(timing);
           else u_video.run_frame(timing);
           u_writes.input_done(frame);
         end
         if (frame_reset_start[frame] > 0) begin
-          if (!frame_vsync_in_reset[frame]) u_scan.idle(1);
+          if (frame_vsync_in_reset[frame] == 0) u_scan.idle(1);
+          if (frame_vsync_in_reset[frame] == 2) u_scan.blank(0, 1);
           u_scan.vsync_pulse();
         end
         if (write_at_vsyncs) write_at_vsync(frame, 0);
@@ -822,6 +882,7 @@ module tb_gfbc
       wait_writes(frame);
       u_writes.check_latency = u_memory.ready_held();
       check_status_flags(1, 0);
+      if (frame_geometry[frame] >= 0) check_frame_geometry(frame);
 
       commit_scan_next = frame + 1 < frames && frame_commit_at_scan[frame+1];
       if (commit_scan_next) write_settings(frame + 1);
@@ -836,6 +897,7 @@ module tb_gfbc
         begin
           if (commit_scan_next || write_at_vsyncs) u_scan.idle(1);
           u_scan.run_frame(scan_timing(scan_active));
+          repeat (frame_scan_repeat[frame]) repeat_scan(frame);
         end
         if (commit_scan_next) begin
           // the access phase of this COMMIT is the clock in which the scan VSYNC rises
@@ -854,7 +916,51 @@ module tb_gfbc
       repeat (ScanLatency + 4) @(posedge clk);
       u_scan_checker.close_frame(frame, scan_active);
       check_status_flags(1, 0);
+      if (frame_vsync_pulses[frame] != 0) vsync_pulses(frame, frame_vsync_pulses[frame]);
     end
+  endtask
+
+  // GEOMETRY of a frame driven with lines of other lengths, cleared for the next frame
+  task automatic check_frame_geometry(int unsigned frame);
+    logic [ApbDataWidth-1:0] status;
+    u_apb.read(RegStatus, status);
+    if (status[StatusGeometry] !== (frame_geometry[frame] != 0))
+      fail($sformatf(
+           "STATUS %08h after input frame %0d: GEOMETRY expected %0d",
+           status,
+           frame,
+           frame_geometry[frame]
+           ));
+    if (status[StatusGeometry]) u_apb.write(RegStatus, 32'h1 << StatusGeometry);
+    $display("input frame %0d: GEOMETRY %0d as expected", frame, frame_geometry[frame]);
+  endtask
+
+  // The scan frame again from a scan VSYNC that finds the scan side disarmed. While a scan stall
+  // lasts, every row of the new frame may be late.
+  task automatic repeat_scan(int unsigned frame);
+    repeat (ScanLatency + 4) @(posedge clk);
+    u_scan_checker.close_frame(frame, scan_active);
+    start_scan_frame(frame);
+    if (u_memory.force_low)
+      u_scan_checker.allow_late_rows(frame, 0, div_up(scan_active.height, 2) - 1);
+    u_scan.run_frame(scan_timing(scan_active));
+  endtask
+
+  // VSYNC alone on both sides, each starting a frame without lines
+  task automatic vsync_pulses(int unsigned frame, int unsigned count);
+    stage = $sformatf("VSYNCs after frame %0d", frame);
+    repeat (count) begin
+      control_input_vsync();
+      control_scan_vsync();
+      fork
+        u_video.vsync_pulse();
+        u_scan.vsync_pulse();
+      join
+    end
+    u_apb.read_check(RegInputFrames, input_vsyncs);
+    u_apb.read_check(RegScanFrames, scan_vsyncs);
+    $display("%0d VSYNCs on each side after frame %0d, IN_FRAMES %0d and SCAN_FRAMES %0d", count,
+             frame, input_vsyncs, scan_vsyncs);
   endtask
 
   // coherent mode, scan VSYNC trailing the input VSYNC by scan_lag_lines lines
@@ -1002,16 +1108,16 @@ module tb_gfbc
     // the block checker sees every hand-over, the scan checker only the rows it was told of
     if ($test$plusargs("underruns_counted=1")) begin
       if (u_block_checker.check_blocks) begin
-        if (underruns != u_block_checker.rows_incomplete)
+        if (underruns != saturated(u_block_checker.rows_incomplete))
           fail($sformatf(
                "UNDERRUNS %0d, but %0d rows were handed over incomplete",
                underruns,
                u_block_checker.rows_incomplete
                ));
-        if (u_scan_checker.late_rows > underruns)
+        if (saturated(u_scan_checker.late_rows) > underruns)
           fail($sformatf(
                "UNDERRUNS %0d, but %0d rows were shown late", underruns, u_scan_checker.late_rows));
-      end else if (underruns != u_scan_checker.late_rows)
+      end else if (underruns != saturated(u_scan_checker.late_rows))
         fail($sformatf(
              "UNDERRUNS %0d, but %0d rows were shown late", underruns, u_scan_checker.late_rows));
       if (underruns == 0) fail("no underrun, although the case withholds ready during the scan");
@@ -1057,6 +1163,11 @@ module tb_gfbc
     u_apb.read_check(RegId, BlockId);
   endtask
 
+  // UNDERRUNS and OVERRUNS hold at 0xFFFF
+  function automatic longint unsigned saturated(longint unsigned count);
+    return (count > 64'hffff) ? 64'hffff : count;
+  endfunction
+
   function automatic longint unsigned estimate_clocks();
     longint unsigned total;
     int unsigned slots;
@@ -1086,9 +1197,16 @@ module tb_gfbc
       settings = frame_settings[frame];
       settings.width = clamp(settings.width, MAX_WIDTH);
       settings.height = clamp(settings.height, MAX_HEIGHT);
+
+      // a frame without a commit scans at the size before it, which a reset makes the largest
+      if (frame_commit[frame] == "none") begin
+        settings.width  = MAX_WIDTH;
+        settings.height = MAX_HEIGHT;
+      end
       timing = scan_timing(settings);
-      total += longint'(line_clocks(timing) * (frame_lines(timing) + scan_lag_lines));
-      total += 2000;
+      total += longint'(line_clocks(timing) * (frame_lines(timing) + scan_lag_lines)) *
+          longint'(1 + frame_scan_repeat[frame]);
+      total += 2000 + 4 * longint'(frame_vsync_pulses[frame]);
     end
     return total;
   endfunction
@@ -1126,6 +1244,7 @@ module tb_gfbc
     u_memory.configure(ready_mode, seed_stream(seed, 3));
     u_writes.allow_drops = plusarg_int("expect_overruns", 0) != 0 ||
         $test$plusargs("overruns_counted=1");
+    u_writes.drops_from_memory = mode == "serial";
     u_writes.check_latency = u_memory.ready_held();
     u_writes.latency_bound = write_latency_bound(Cfg);
     if (seed == 0) fail("seed 0 is not reproducible in Verilator");

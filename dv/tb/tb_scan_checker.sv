@@ -77,7 +77,7 @@ module tb_scan_checker
   int unsigned     late_last              [int unsigned];
   byte             block_shown            [string];
   longint unsigned beats_skipped = 0;
-  int unsigned     late_rows = 0;
+  longint unsigned late_rows = 0;
 
   initial begin
     reset_settings   = '{0, 0, Cfg.max_width, Cfg.max_height, 0, 1023, 0, 1023, 0};
@@ -181,8 +181,12 @@ module tb_scan_checker
   // count the late rows of a frame and check that their fill blocks end the row
   function automatic void close_frame(int unsigned frame, settings_t settings);
     int unsigned blocks;
+    int unsigned late;
+    string       listed;
     if (!late_first.exists(frame)) return;
     blocks = div_up(settings.width, 8);
+    late   = 0;
+    listed = "";
     for (int unsigned row = late_first[frame]; row <= late_last[frame]; row++) begin
       bit seen_fill;
       seen_fill = 0;
@@ -194,12 +198,24 @@ module tb_scan_checker
         else if (seen_fill)
           fail($sformatf(
                "scan frame %0d row %0d: block %0d decoded after a fill block", frame, row, block));
+        block_shown.delete(key);
       end
       if (seen_fill) begin
         late_rows++;
-        $display("scan frame %0d row %0d was late", frame, row);
+        late++;
+        if (late <= 8) listed = {listed, $sformatf(" %0d", row)};
       end
     end
+    if (late != 0)
+      $display(
+          "scan frame %0d: %0d rows late (%s%s)",
+          frame,
+          late,
+          listed.substr(
+              1, listed.len() - 1
+          ),
+          (late > 8) ? " and more" : ""
+      );
     late_first.delete(frame);
   endfunction
 

@@ -23,6 +23,10 @@ module tb_sync_source
   // a stop request ends the frame in progress without driving another clock
   bit          stop = 0;
 
+  // beats of single line periods of the active area, which override timing.beats in every frame
+  // until cleared; a period of zero beats is a blanking line
+  int unsigned line_beats         [int unsigned];
+
   initial begin
     de_o = 1'b0;
     hsync_o = 1'b0;
@@ -89,11 +93,18 @@ module tb_sync_source
     @(posedge clk_i);
   endtask
 
-  // HSYNC leads every line and is followed by the rest of the horizontal blanking
+  function automatic int unsigned period_beats(frame_timing_t timing, int unsigned period);
+    return line_beats.exists(period) ? line_beats[period] : timing.beats;
+  endfunction
+
+  // HSYNC leads every line and is followed by the rest of the horizontal blanking. A line longer
+  // than the timing gets as many more slots as it has more beats.
   task automatic run_line(frame_timing_t timing, bit vsync, bit active, int unsigned line,
-                          bit blanking = 1);
+                          bit blanking = 1, int beats = -1);
     int unsigned sync_clocks;
     int unsigned gaps_left;
+    int unsigned slots;
+    int unsigned line_length;
     sync_clocks = (timing.h_blank >= 4) ? 2 : 1;
     if (blanking)
       for (int unsigned clock = 0; clock < timing.h_blank; clock++)
@@ -104,10 +115,13 @@ module tb_sync_source
       return;
     end
 
+    line_length = (beats < 0) ? timing.beats : beats;
+    slots = timing.slots;
+    if (line_length + timing.gaps > slots) slots = line_length + timing.gaps;
     active_line = line;
-    beats_left  = timing.beats;
+    beats_left  = line_length;
     gaps_left   = timing.gaps;
-    for (int unsigned slot = 0; slot < timing.slots && !stop; slot++) begin
+    for (int unsigned slot = 0; slot < slots && !stop; slot++) begin
       if (beats_left == 0) blank(1'b0, 1'b0);
       else if (gaps_left > 0 && next_random(
               random_state
@@ -115,21 +129,28 @@ module tb_sync_source
         gaps_left--;
         blank(1'b0, 1'b0);
       end else begin
-        beat(line, timing.beats - beats_left);
+        beat(line, line_length - beats_left);
         beats_left--;
       end
     end
   endtask
 
+  // image lines are counted over the line periods with beats, as the block counts active lines
   task automatic run_frame(frame_timing_t timing);
     int unsigned first_active;
+    int unsigned image_line;
+    int unsigned beats;
+    bit          active;
     busy = 1;
     frames_started++;
     first_active = timing.v_sync + timing.v_back;
-    for (int unsigned line = 0; line < frame_lines(timing) && !stop; line++)
-      run_line(timing, line < timing.v_sync,
-               line >= first_active && line < first_active + timing.active_lines,
-               line - first_active);
+    image_line   = 0;
+    for (int unsigned line = 0; line < frame_lines(timing) && !stop; line++) begin
+      active = line >= first_active && line < first_active + timing.active_lines;
+      beats  = active ? period_beats(timing, line - first_active) : 0;
+      run_line(timing, line < timing.v_sync, active, image_line, 1'b1, beats);
+      if (active && beats != 0) image_line++;
+    end
     de_o <= 1'b0;
     hsync_o <= 1'b0;
     vsync_o <= 1'b0;
@@ -139,11 +160,17 @@ module tb_sync_source
 
   // VSYNC for one clock and line 0 from the next clock, the earliest the timing rules allow
   task automatic run_frame_early(frame_timing_t timing);
+    int unsigned image_line;
+    int unsigned beats;
     busy = 1;
     frames_started++;
     blank(1'b0, 1'b1);
-    for (int unsigned line = 0; line < timing.active_lines && !stop; line++)
-      run_line(timing, 1'b0, 1'b1, line, line != 0);
+    image_line = 0;
+    for (int unsigned line = 0; line < timing.active_lines && !stop; line++) begin
+      beats = period_beats(timing, line);
+      run_line(timing, 1'b0, 1'b1, image_line, line != 0, beats);
+      if (beats != 0) image_line++;
+    end
     for (int unsigned line = 0; line < timing.v_front && !stop; line++)
       run_line(timing, 1'b0, 1'b0, 0);
     de_o <= 1'b0;

@@ -24,7 +24,7 @@ module tb_write_checker
     int unsigned frame;
   } expected_write_t;
 
-  expected_write_t expected             [         $];
+  expected_write_t expected              [         $];
 
   // input settings that the next input VSYNC makes active
   settings_t       pending_settings;
@@ -35,18 +35,20 @@ module tb_write_checker
   // latency
   bit              check_latency = 0;
   int unsigned     latency_bound = 0;
-  longint unsigned completed_at         [mem_addr_t];
+  longint unsigned completed_at          [mem_addr_t];
   int              latency_min = -1;
   int              latency_max = -1;
   int unsigned     latency_samples = 0;
 
-  // drop handling
+  // drop handling; in serial mode the scan check reads dropped words from the memory, which holds
+  // still while the scan runs
   bit              allow_drops = 0;
+  bit              drops_from_memory = 0;
   int unsigned     drops = 0;
 
   // clocks with ready high since the end of each input frame whose writes are not yet over
-  int unsigned     ready_clocks_after   [int unsigned];
-  bit              abandoned_words      [mem_addr_t];
+  int unsigned     ready_clocks_after    [int unsigned];
+  bit              abandoned_words       [mem_addr_t];
   int unsigned     retire_clocks = 0;
 
   longint unsigned blocks_completed = 0;
@@ -122,6 +124,9 @@ module tb_write_checker
              expected[index].addr
              ));
     end
+    if (drops_from_memory)
+      foreach (expected[index])
+      if (expected[index].frame <= frame) abandoned_words[expected[index].addr] = 1;
     expected = expected.find with (item.frame > frame);
     drops += missing;
   endfunction
@@ -217,6 +222,9 @@ module tb_write_checker
              head.data
              ));
       drops += skipped;
+      if (drops_from_memory)
+        for (int unsigned index = 0; index < skipped; index++)
+        abandoned_words[expected[index].addr] = 1;
       repeat (skipped + 1) void'(expected.pop_front());
 
       if (completed_at.exists(mem_req_i.addr)) begin
