@@ -11,7 +11,6 @@ from pathlib import Path
 SEED = 4021
 HERE = Path(__file__).resolve().parent
 ROOT = HERE.parents[1]
-TABLE = HERE / "mutants.tsv"
 OPERATORS = HERE / "operators.tsv"
 COLUMNS = ["id", "unit", "kind", "file", "line", "operator", "old", "new", "test", "ci", "result",
            "waiver"]
@@ -22,7 +21,7 @@ TITLE = [
 DEFAULT_TEST = "random_small"
 BUILDS = [["-GPPC=4", "-GITERS=3"], ["-GPPC=4", "-GITERS=1"], ["-GPPC=2", "-GITERS=3"]]
 
-UNITS = {
+CODEC_UNITS = {
     "assembler": ["rtl/assembler/gfbc_assembler.sv"],
     "palette": sorted(str(path.relative_to(ROOT)) for path in (ROOT / "rtl/palette").glob("*.sv")),
     "predict": sorted(str(path.relative_to(ROOT)) for path in (ROOT / "rtl/predict").glob("*.sv")),
@@ -32,6 +31,32 @@ UNITS = {
     "control": ["rtl/control/gfbc_control.sv"],
     "fifo": ["rtl/common/gfbc_fifo.sv"],
     "ram": ["rtl/common/gfbc_ram_sp.sv"],
+}
+
+REPROJECT_UNITS = {
+    name: [f"rtl/reproject/gfbc_reproject_{name}.sv"]
+    for name in ("control", "timing", "ring", "mesh", "coord", "filter")
+}
+REPROJECT_UNITS["transform"] = ["rtl/reproject/gfbc_reproject_reciprocal.sv",
+                                "rtl/reproject/gfbc_reproject_transform.sv"]
+REPROJECT_UNITS["fetch"] = ["rtl/reproject/gfbc_reproject_fetch.sv",
+                            "rtl/reproject/gfbc_reproject_fetch_channel.sv"]
+
+# each block has its own table, seed, test builds and default test
+BLOCKS = {
+    "codec": {
+        "table": HERE / "mutants.tsv", "seed": SEED, "units": CODEC_UNITS,
+        "top": "tb_gfbc", "files": ["-f", "rtl/gfbc.f", "-f", "dv/tb/tb.f"],
+        "builds": BUILDS, "test": DEFAULT_TEST, "prefix": "m",
+    },
+    "reproject": {
+        "table": HERE / "reproject.tsv", "seed": 6151, "units": REPROJECT_UNITS,
+        "top": "tb_reproject", "files": ["-f", "rtl/reproject/reproject.f", "-f",
+                                         "dv/reproject/tb/tb.f"],
+        "builds": [["-GPPC=4", "-GRING_LINES=32"], ["-GPPC=2", "-GRING_LINES=16"],
+                   ["-GPPC=4", "-GRING_LINES=64", "-GMAX_WIDTH=2560", "-GMAX_HEIGHT=1600"]],
+        "test": "identity_enabled", "prefix": "r",
+    },
 }
 
 # line classes
@@ -76,18 +101,18 @@ def line_kind(unit, text):
     return "control" if unit in CONTROL_UNITS or words & CONTROL_WORDS else "datapath"
 
 
-def elaborated_lines():
+def elaborated_lines(block):
     # generate branches that no test build elaborates can hold no useful fault
     lines = set()
+    top = block["top"]
     with tempfile.TemporaryDirectory() as folder:
-        for parameters in BUILDS:
+        for parameters in block["builds"]:
             subprocess.run(
                 ["verilator", "--json-only", "-Wno-fatal", "-Wno-lint", "-Wno-style", "--timing",
-                 "--top-module", "tb_gfbc", "--Mdir", folder, *parameters,
-                 "-f", "rtl/gfbc.f", "-f", "dv/tb/tb.f"],
+                 "--top-module", top, "--Mdir", folder, *parameters, *block["files"]],
                 cwd=ROOT, check=True, capture_output=True)
-            files = json.loads((Path(folder) / "Vtb_gfbc.tree.meta.json").read_text())["files"]
-            tree = (Path(folder) / "Vtb_gfbc.tree.json").read_text()
+            files = json.loads((Path(folder) / f"V{top}.tree.meta.json").read_text())["files"]
+            tree = (Path(folder) / f"V{top}.tree.json").read_text()
             for code, first, last in re.findall(r'"loc":"(\w+),(\d+):\d+,(\d+):\d+"', tree):
                 name = files[code]["filename"]
                 lines.update((name, number) for number in range(int(first), int(last) + 1))
@@ -124,10 +149,10 @@ def mutate(text, operator):
     return mutated if mutated != text else None
 
 
-def candidates(operators):
-    live = elaborated_lines()
+def candidates(operators, block):
+    live = elaborated_lines(block)
     found = []
-    for unit, files in UNITS.items():
+    for unit, files in block["units"].items():
         for name in files:
             in_assertions = False
             in_constant_function = False
@@ -160,11 +185,11 @@ def candidates(operators):
     return found
 
 
-def shuffled(items):
+def shuffled(items, seed):
     if not items:
         return []
     result = subprocess.run(
-        ["bash", "-c", f"shuf --random-source=<(yes {SEED})"],
+        ["bash", "-c", f"shuf --random-source=<(yes {seed})"],
         input="\n".join(items) + "\n", capture_output=True, text=True, check=True)
     return result.stdout.splitlines()
 
@@ -172,26 +197,31 @@ def shuffled(items):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--add", type=int, help="rows added to an existing table, half of each kind")
+    parser.add_argument("--block", choices=sorted(BLOCKS), default="codec")
     arguments = parser.parse_args()
-    if TABLE.exists() != (arguments.add is not None):
+    block = BLOCKS[arguments.block]
+    table = block["table"]
+    seed = block["seed"]
+    if table.exists() != (arguments.add is not None):
         parser.error("the first draw makes the table, later draws need --add N")
     count = arguments.add or 30
 
     operators = read_operators()
     by_name = {op[0]: op for op in operators}
     rows = []
-    if TABLE.exists():
-        lines = [line for line in TABLE.read_text().splitlines() if not line.startswith("#")]
+    if table.exists():
+        lines = [line for line in table.read_text().splitlines() if not line.startswith("#")]
         rows = list(csv.DictReader(lines, delimiter="\t", quoting=csv.QUOTE_NONE))
     drawn = {(row["file"], int(row["line"])) for row in rows}
-    pool = [entry for entry in candidates(operators) if (entry[2], entry[3]) not in drawn]
+    pool = [entry for entry in candidates(operators, block) if (entry[2], entry[3]) not in drawn]
     keyed = {f"{entry[2]}:{entry[3]}": entry for entry in pool}
 
     # round robin over the units in shuffled order, each unit's lines in shuffled order
-    units = shuffled(list(UNITS))
+    units = shuffled(list(block["units"]), seed)
     picked = []
     for kind in ("control", "datapath"):
-        queues = {unit: shuffled([f"{e[2]}:{e[3]}" for e in pool if e[0] == unit and e[1] == kind])
+        queues = {unit: shuffled([f"{e[2]}:{e[3]}" for e in pool if e[0] == unit and e[1] == kind],
+                                 seed)
                   for unit in units}
         wanted = count // 2 if kind == "control" else count - count // 2
         taken = 0
@@ -203,22 +233,22 @@ def main():
 
     next_id = 1 + max((int(row["id"][1:]) for row in rows), default=0)
     for unit, kind, name, number, text, applicable in picked:
-        operator = shuffled(applicable)[0]
+        operator = shuffled(applicable, seed)[0]
         mutated = mutate(text, by_name[operator])
         rows.append({
-            "id": f"m{next_id:02d}", "unit": unit, "kind": kind, "file": name, "line": str(number),
+            "id": f"{block['prefix']}{next_id:02d}", "unit": unit, "kind": kind, "file": name, "line": str(number),
             "operator": operator, "old": text.strip(), "new": mutated.strip(),
-            "test": DEFAULT_TEST, "ci": "yes", "result": "not run", "waiver": "",
+            "test": block["test"], "ci": "yes", "result": "not run", "waiver": "",
         })
         next_id += 1
 
-    with open(TABLE, "w", newline="") as handle:
+    with open(table, "w", newline="") as handle:
         handle.write("\n".join(TITLE) + "\n")
         writer = csv.DictWriter(handle, fieldnames=COLUMNS, delimiter="\t",
                                 quoting=csv.QUOTE_NONE, lineterminator="\n")
         writer.writeheader()
         writer.writerows(rows)
-    print(f"{len(picked)} rows drawn, {len(rows)} in {TABLE.relative_to(ROOT)}")
+    print(f"{len(picked)} rows drawn, {len(rows)} in {table.relative_to(ROOT)}")
 
 
 if __name__ == "__main__":
