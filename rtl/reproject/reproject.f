@@ -1,0 +1,2 @@
+-f rtl/common/macros.f
+-f rtl/reproject/reproject_syn.f

@@ -1,0 +1,17 @@
+rtl/common/gfbc_fifo.sv
+rtl/common/gfbc_ram_sp.sv
+rtl/common/gfbc_reset_stage.sv
+rtl/reproject/gfbc_reproject_pkg.sv
+rtl/reproject/gfbc_reproject_control.sv
+rtl/reproject/gfbc_reproject_timing.sv
+rtl/reproject/gfbc_reproject_ring.sv
+rtl/reproject/gfbc_reproject_mesh.sv
+rtl/reproject/gfbc_reproject_reciprocal.sv
+rtl/reproject/gfbc_reproject_transform.sv
+rtl/reproject/gfbc_reproject_coord.sv
+rtl/reproject/gfbc_reproject_fetch_window.sv
+rtl/reproject/gfbc_reproject_fetch_bank.sv
+rtl/reproject/gfbc_reproject_fetch_channel.sv
+rtl/reproject/gfbc_reproject_fetch.sv
+rtl/reproject/gfbc_reproject_filter.sv
+rtl/reproject/gfbc_reproject.sv

@@ -1,0 +1,151 @@
+#ifndef GFBC_REPROJECT_REGS_H
+#define GFBC_REPROJECT_REGS_H
+
+/* register offsets in bytes */
+#define GFBC_RP_ID_OFFSET           0x000u
+#define GFBC_RP_CONFIG_OFFSET       0x004u
+#define GFBC_RP_MAX_SIZE_OFFSET     0x008u
+#define GFBC_RP_MESH_SIZE_OFFSET    0x00Cu
+#define GFBC_RP_CTRL_OFFSET         0x010u
+#define GFBC_RP_FRAME_SIZE_OFFSET   0x014u
+#define GFBC_RP_FILL_OFFSET         0x018u
+#define GFBC_RP_COMMIT_OFFSET       0x01Cu
+#define GFBC_RP_POSE0_OFFSET        0x020u
+#define GFBC_RP_POSE_OFFSET(k)      (GFBC_RP_POSE0_OFFSET + 4u * (k))
+#define GFBC_RP_MESH_ADDR_OFFSET    0x044u
+#define GFBC_RP_MESH_DATA_OFFSET    0x048u
+#define GFBC_RP_STATUS_OFFSET       0x04Cu
+#define GFBC_RP_IRQ_EN_OFFSET       0x050u
+#define GFBC_RP_OUT_FRAMES_OFFSET   0x054u
+#define GFBC_RP_OUT_LINE_OFFSET     0x058u
+#define GFBC_RP_RANGE_COUNT_OFFSET  0x05Cu
+
+/* pose registers, row-major H00 to H22 */
+#define GFBC_RP_POSE_H00  0u
+#define GFBC_RP_POSE_H01  1u
+#define GFBC_RP_POSE_H02  2u
+#define GFBC_RP_POSE_H10  3u
+#define GFBC_RP_POSE_H11  4u
+#define GFBC_RP_POSE_H12  5u
+#define GFBC_RP_POSE_H20  6u
+#define GFBC_RP_POSE_H21  7u
+#define GFBC_RP_POSE_H22  8u
+#define GFBC_RP_POSE_COUNT  9u
+
+/* reset values, CONFIG, MAX_SIZE and MESH_SIZE at the default build */
+#define GFBC_RP_ID_RESET           0x47465250u
+#define GFBC_RP_CONFIG_RESET       0x100E2004u
+#define GFBC_RP_MAX_SIZE_RESET     0x04B00780u
+#define GFBC_RP_MESH_SIZE_RESET    0x0027003Du
+#define GFBC_RP_CTRL_RESET         0x00000000u
+#define GFBC_RP_FRAME_SIZE_RESET   GFBC_RP_MAX_SIZE_RESET
+#define GFBC_RP_FILL_RESET         0x00000000u
+#define GFBC_RP_COMMIT_RESET       0x00000000u
+#define GFBC_RP_POSE_ONE_RESET     0x00040000u
+#define GFBC_RP_POSE_ZERO_RESET    0x00000000u
+#define GFBC_RP_MESH_ADDR_RESET    0x00000000u
+#define GFBC_RP_STATUS_RESET       0x00000000u
+#define GFBC_RP_IRQ_EN_RESET       0x00000000u
+#define GFBC_RP_OUT_FRAMES_RESET   0x00000000u
+#define GFBC_RP_OUT_LINE_RESET     0x00000000u
+#define GFBC_RP_RANGE_COUNT_RESET  0x00000000u
+
+/* CONFIG */
+#define GFBC_RP_CONFIG_PPC_SHIFT         0u
+#define GFBC_RP_CONFIG_PPC_MASK          0x0000000Fu
+#define GFBC_RP_CONFIG_RING_LINES_SHIFT  8u
+#define GFBC_RP_CONFIG_RING_LINES_MASK   0x0000FF00u
+#define GFBC_RP_CONFIG_REACH_SHIFT       16u
+#define GFBC_RP_CONFIG_REACH_MASK        0x00FF0000u
+#define GFBC_RP_CONFIG_LINE_DELAY_SHIFT  24u
+#define GFBC_RP_CONFIG_LINE_DELAY_MASK   0xFF000000u
+
+/* MAX_SIZE */
+#define GFBC_RP_MAX_SIZE_WIDTH_SHIFT   0u
+#define GFBC_RP_MAX_SIZE_WIDTH_MASK    0x00000FFFu
+#define GFBC_RP_MAX_SIZE_HEIGHT_SHIFT  16u
+#define GFBC_RP_MAX_SIZE_HEIGHT_MASK   0x0FFF0000u
+
+/* MESH_SIZE, the table holds 3 * COLUMNS * ROWS entries */
+#define GFBC_RP_MESH_SIZE_COLUMNS_SHIFT  0u
+#define GFBC_RP_MESH_SIZE_COLUMNS_MASK   0x000000FFu
+#define GFBC_RP_MESH_SIZE_ROWS_SHIFT     16u
+#define GFBC_RP_MESH_SIZE_ROWS_MASK      0x00FF0000u
+#define GFBC_RP_MESH_CHANNELS            3u
+#define GFBC_RP_MESH_CELL                32u
+
+/* entry of vertex column i, vertex row j and channel c (0 red, 1 green, 2 blue) */
+#define GFBC_RP_MESH_ENTRY(columns, i, j, c) \
+    (GFBC_RP_MESH_CHANNELS * ((j) * (columns) + (i)) + (c))
+
+/* CTRL, both fields taken at the next output VSYNC */
+#define GFBC_RP_CTRL_ENABLE_SHIFT  0u
+#define GFBC_RP_CTRL_ENABLE_MASK   0x00000001u
+#define GFBC_RP_CTRL_BAND_SHIFT    1u
+#define GFBC_RP_CTRL_BAND_MASK     0x00000002u
+
+/* FRAME_SIZE, taken at the next input VSYNC, clamped on write */
+#define GFBC_RP_FRAME_SIZE_WIDTH_SHIFT   0u
+#define GFBC_RP_FRAME_SIZE_WIDTH_MASK    0x00000FFFu
+#define GFBC_RP_FRAME_SIZE_HEIGHT_SHIFT  16u
+#define GFBC_RP_FRAME_SIZE_HEIGHT_MASK   0x0FFF0000u
+#define GFBC_RP_FRAME_WIDTH_MIN          320u
+#define GFBC_RP_FRAME_HEIGHT_MIN         1u
+
+/* FILL, taken at the next output VSYNC */
+#define GFBC_RP_FILL_COLOR_SHIFT  0u
+#define GFBC_RP_FILL_COLOR_MASK   0x00FFFFFFu
+
+/* COMMIT */
+#define GFBC_RP_COMMIT_COMMIT_SHIFT  0u
+#define GFBC_RP_COMMIT_COMMIT_MASK   0x00000001u
+
+/* POSE0 to POSE8, 20-bit two's complement, bits 31:20 read as bit 19 */
+#define GFBC_RP_POSE_COEF_SHIFT       0u
+#define GFBC_RP_POSE_COEF_MASK        0x000FFFFFu
+#define GFBC_RP_POSE_LINEAR_FRAC      18u
+#define GFBC_RP_POSE_TRANSLATION_FRAC 6u
+#define GFBC_RP_POSE_PERSPECTIVE_FRAC 30u
+
+/* MESH_ADDR */
+#define GFBC_RP_MESH_ADDR_SHIFT  0u
+#define GFBC_RP_MESH_ADDR_MASK   0x00003FFFu
+
+/* MESH_DATA, 16-bit two's complement offsets with 4 fraction bits */
+#define GFBC_RP_MESH_DATA_DU_SHIFT   0u
+#define GFBC_RP_MESH_DATA_DU_MASK    0x0000FFFFu
+#define GFBC_RP_MESH_DATA_DV_SHIFT   16u
+#define GFBC_RP_MESH_DATA_DV_MASK    0xFFFF0000u
+#define GFBC_RP_MESH_OFFSET_FRAC     4u
+
+/* STATUS, bits 6:0 are write-one-to-clear, bits 9:8 are read-only */
+#define GFBC_RP_STATUS_RANGE_SHIFT        0u
+#define GFBC_RP_STATUS_RANGE_MASK         0x00000001u
+#define GFBC_RP_STATUS_WINDOW_SHIFT       1u
+#define GFBC_RP_STATUS_WINDOW_MASK        0x00000002u
+#define GFBC_RP_STATUS_LATE_SHIFT         2u
+#define GFBC_RP_STATUS_LATE_MASK          0x00000004u
+#define GFBC_RP_STATUS_GEOMETRY_SHIFT     3u
+#define GFBC_RP_STATUS_GEOMETRY_MASK      0x00000008u
+#define GFBC_RP_STATUS_POSE_SHIFT         4u
+#define GFBC_RP_STATUS_POSE_MASK          0x00000010u
+#define GFBC_RP_STATUS_OUT_FRAME_SHIFT    5u
+#define GFBC_RP_STATUS_OUT_FRAME_MASK     0x00000020u
+#define GFBC_RP_STATUS_IN_FRAME_SHIFT     6u
+#define GFBC_RP_STATUS_IN_FRAME_MASK      0x00000040u
+#define GFBC_RP_STATUS_EVENTS_MASK        0x0000007Fu
+#define GFBC_RP_STATUS_ACTIVE_SHIFT       8u
+#define GFBC_RP_STATUS_ACTIVE_MASK        0x00000100u
+#define GFBC_RP_STATUS_ACTIVE_BAND_SHIFT  9u
+#define GFBC_RP_STATUS_ACTIVE_BAND_MASK   0x00000200u
+
+/* IRQ_EN, one enable per STATUS event bit */
+#define GFBC_RP_IRQ_EN_SHIFT  0u
+#define GFBC_RP_IRQ_EN_MASK   0x0000007Fu
+
+/* counters */
+#define GFBC_RP_OUT_FRAMES_MASK   0xFFFFFFFFu
+#define GFBC_RP_OUT_LINE_MASK     0x00000FFFu
+#define GFBC_RP_RANGE_COUNT_MASK  0xFFFFFFFFu
+
+#endif
