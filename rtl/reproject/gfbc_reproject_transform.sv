@@ -1,0 +1,618 @@
+module gfbc_reproject_transform
+  import gfbc_reproject_pkg::*;
+#(
+    parameter gfbc_reproject_cfg_t Cfg = GfbcReprojectCfgDefault
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // row start
+    input transform_start_t start_i,
+    input pose_t            pose_i,
+
+    // vertex table
+    output mesh_read_t  mesh_read_o,
+    input  mesh_entry_t mesh_entry_i,
+
+    // row buffers
+    input  vertex_read_t   vertex_read_i,
+    output vertex_column_t vertex_column_o,
+    output logic           pose_error_o
+);
+
+  // reset stage
+  logic rst_n;
+
+  gfbc_reset_stage u_reset_stage (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .rst_no(rst_n)
+  );
+
+  localparam int unsigned Columns = vertex_columns(Cfg);
+  localparam int unsigned Rows = vertex_rows(Cfg);
+  localparam int unsigned RowEntries = Channels * Columns;
+  localparam int unsigned BufferAddrWidth = $clog2(Columns);
+  localparam int unsigned ChannelIndexWidth = $clog2(Channels);
+  localparam int unsigned VertexWidth = $bits(vertex_t);
+
+  // clocks after the vertex table read
+  localparam int unsigned StageEntry = MeshReadLatency;
+  localparam int unsigned StagePosition = StageEntry + 1;
+  localparam int unsigned StageProduct = StagePosition + 1;
+  localparam int unsigned StageSum = StageProduct + 1;
+  localparam int unsigned StageHomogeneous = StageSum + 1;
+  localparam int unsigned StageReciprocal = StageHomogeneous + 1;
+  localparam int unsigned ReciprocalLatency = 9;
+  localparam int unsigned StageQuotient = StageReciprocal + ReciprocalLatency;
+  localparam int unsigned StageQuotientSum = StageQuotient + 1;
+  localparam int unsigned StageRound = StageQuotientSum + 1;
+  localparam int unsigned StageWrite = StageRound + 1;
+
+  // homogeneous rows and position operands
+  localparam int unsigned RowU = 0;
+  localparam int unsigned RowV = 1;
+  localparam int unsigned RowW = 2;
+  localparam int unsigned HomogeneousRows = 3;
+  localparam int unsigned Operands = 2;
+  localparam int unsigned NumeratorRows = 2;
+
+  // partial product rows and widths
+  localparam int unsigned PositionSign = VertexPosWidth - 1;
+  localparam int unsigned ProductRows = VertexPosWidth + 1;
+  localparam int unsigned SumRows = HomogeneousRows * Operands - Operands + 1;
+  localparam int unsigned ConstantShift = NumeratorFrac - TranslationFrac;
+  localparam int unsigned QuotientRows = RecipWidth + 1;
+  localparam int unsigned QuotientWidth = ProductWidth + 1;
+  localparam int unsigned QuotientShift = NumeratorShortFrac + RecipFrac - TransformedFrac;
+  localparam int unsigned RoundedWidth = ProductWidth + 1 - QuotientShift;
+  localparam int unsigned ColumnCopies = 2 * Channels;
+
+  // carry-save arithmetic
+  localparam int unsigned ArithWidth = 64;
+  localparam int unsigned MaxRows = 32;
+  localparam int unsigned Segment = 8;
+
+  typedef logic [ChannelIndexWidth-1:0] channel_index_t;
+  typedef logic [VertexColWidth-1:0] vertex_col_t;
+  typedef logic [VertexRowWidth-1:0] vertex_row_t;
+  typedef logic [BandSlotWidth-1:0] slot_t;
+  typedef logic signed [NumeratorShortWidth:0] numerator_scaled_t;
+  typedef logic signed [RoundedWidth-1:0] rounded_t;
+  typedef logic [ArithWidth-1:0] wide_t;
+  typedef wide_t [MaxRows-1:0] rows_t;
+
+  typedef struct packed {
+    wide_t carry;
+    wide_t sum;
+  } pair_t;
+
+  typedef struct packed {
+    logic [NumeratorWidth-1:0] carry;
+    logic [NumeratorWidth-1:0] sum;
+  } numerator_pair_t;
+
+  typedef struct packed {
+    logic [QuotientWidth-1:0] carry;
+    logic [QuotientWidth-1:0] sum;
+  } quotient_pair_t;
+
+  typedef struct packed {
+    logic first;
+    vertex_row_t row;
+    slot_t slot;
+    vertex_col_t column;
+    channel_index_t channel;
+  } tag_t;
+
+  typedef struct packed {
+    logic in_domain;
+    numerator_scaled_t [NumeratorRows-1:0] numerator;
+  } pending_t;
+
+  // read sequence
+  logic read_valid_q;
+  mesh_addr_t read_addr_q;
+  tag_t read_tag_q;
+  vertex_col_t last_column_q;
+  logic read_last;
+  pose_t pose_q;
+
+  // pipeline tags
+  logic [StageWrite:1] stage_valid_q;
+  tag_t stage_tag_q[1:StageWrite];
+
+  // coefficients in use
+  linear_t linear_q[HomogeneousRows][Operands];
+  linear_t constant_q[HomogeneousRows];
+
+  // homogeneous sums, each row with a copy of the position of its own
+  vertex_pos_t position[Operands];
+  vertex_pos_t position_q[HomogeneousRows][Operands];
+  rows_t product_rows[HomogeneousRows][Operands];
+  pair_t product[HomogeneousRows][Operands];
+  numerator_pair_t product_q[HomogeneousRows][Operands];
+  rows_t sum_rows[HomogeneousRows];
+  pair_t sum[HomogeneousRows];
+  numerator_pair_t sum_q[HomogeneousRows];
+  wide_t homogeneous_total[HomogeneousRows];
+  numerator_t homogeneous_q[HomogeneousRows];
+
+  // reciprocal and quotients
+  logic normalize_in_domain;
+  logic normalize_half;
+  mantissa_t normalize_mantissa;
+  mantissa_t mantissa_q;
+  pending_t pending_q[StageReciprocal:StageRound];
+  logic recip_valid;
+  recip_t recip;
+  rows_t quotient_rows[NumeratorRows];
+  pair_t quotient[NumeratorRows];
+  quotient_pair_t quotient_q[NumeratorRows];
+  wide_t quotient_total[NumeratorRows];
+  rounded_t rounded_q[NumeratorRows];
+  vertex_t result_q;
+
+  // row buffers
+  logic write_valid;
+  slot_t write_slot;
+  vertex_col_t write_column;
+  channel_index_t write_channel;
+  vertex_channels_t write_data;
+  vertex_channels_t write_mask;
+  logic [BandSlots-1:0] buffer_write;
+  logic [BandSlots-1:0] buffer_read;
+  logic [BufferAddrWidth-1:0] buffer_addr[BandSlots];
+  vertex_channels_t buffer_data[BandSlots];
+  logic [ColumnCopies-1:0] column_valid_q;
+  slot_t [ColumnCopies-1:0] column_slot_q;
+  vertex_column_t vertex_column_q;
+
+  // Every product is reduced to a carry-save pair in one clock and added in the next, because
+  // a carry chain of 30 bits or more does not fit a clock together with its partial products.
+  function automatic pair_t compress(rows_t rows, int unsigned count);
+    rows_t next;
+    int unsigned remaining;
+    int unsigned kept;
+    int unsigned taken;
+    remaining = count;
+    while (remaining > 2) begin
+      next  = '0;
+      kept  = 0;
+      taken = 0;
+      for (int unsigned index = 0; index + 2 < MaxRows; index += 3) begin
+        if (index + 2 < remaining) begin
+          next[kept] = rows[index] ^ rows[index+1] ^ rows[index+2];
+          next[kept+1] = ((rows[index] & rows[index+1]) | (rows[index] & rows[index+2]) |
+                          (rows[index+1] & rows[index+2])) << 1;
+          kept += 2;
+          taken = index + 3;
+        end
+      end
+      for (int unsigned index = 0; index < MaxRows; index++) begin
+        if (index >= taken && index < remaining) begin
+          next[kept] = rows[index];
+          kept += 1;
+        end
+      end
+      rows = next;
+      remaining = kept;
+    end
+    return '{carry: rows[1], sum: rows[0]};
+  endfunction
+
+  // carry-increment adder, the segment carries ripple through one gate each
+  function automatic wide_t add_pair(pair_t pair);
+    wide_t total;
+    logic carry;
+    logic [Segment:0] partial;
+    logic [Segment:0] ones;
+    carry = 1'b0;
+    for (int unsigned base = 0; base < ArithWidth; base += Segment) begin
+      partial = {1'b0, pair.sum[base+:Segment]} + {1'b0, pair.carry[base+:Segment]};
+      ones[0] = 1'b1;
+      for (int unsigned index = 1; index <= Segment; index++) begin
+        ones[index] = ones[index-1] & partial[index-1];
+      end
+      for (int unsigned index = 0; index < Segment; index++) begin
+        total[base+index] = partial[index] ^ (carry & ones[index]);
+      end
+      carry = partial[Segment] | (carry & ones[Segment]);
+    end
+    return total;
+  endfunction
+
+  // read sequence, one entry a clock from the clock after the start
+  assign read_last = read_tag_q.column == last_column_q &&
+      read_tag_q.channel == channel_index_t'(Channels - 1);
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      read_valid_q <= 1'b0;
+      read_addr_q  <= '0;
+      read_tag_q   <= '0;
+    end else if (start_i.valid) begin
+      read_valid_q <= 1'b1;
+      read_addr_q  <= mesh_addr_t'(start_i.row) * mesh_addr_t'(RowEntries);
+      read_tag_q   <= '{
+          first: 1'b1,
+          row: start_i.row,
+          slot: start_i.slot,
+          column: '0,
+          channel: '0
+      };
+    end else if (read_valid_q) begin
+      read_valid_q     <= !read_last;
+      read_addr_q      <= read_addr_q + mesh_addr_t'(1);
+      read_tag_q.first <= 1'b0;
+      if (read_tag_q.channel == channel_index_t'(Channels - 1)) begin
+        read_tag_q.channel <= '0;
+        read_tag_q.column  <= read_tag_q.column + vertex_col_t'(1);
+      end else begin
+        read_tag_q.channel <= read_tag_q.channel + channel_index_t'(1);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (start_i.valid) begin
+      last_column_q <= start_i.columns - vertex_col_t'(1);
+      pose_q        <= pose_i;
+    end
+  end
+
+  assign mesh_read_o = '{valid: read_valid_q, addr: read_addr_q};
+
+  // pipeline tags
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      stage_valid_q <= '0;
+    end else begin
+      stage_valid_q <= {stage_valid_q[StageWrite-1:1], read_valid_q};
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    stage_tag_q[1] <= read_tag_q;
+    for (int stage = 2; stage <= StageWrite; stage++) begin
+      stage_tag_q[stage] <= stage_tag_q[stage-1];
+    end
+  end
+
+  // The next row may start while the last vertices of this one are in flight, so each
+  // coefficient set is loaded when the first vertex of a row reaches the stage that uses it.
+  always_ff @(posedge clk_i) begin
+    if (stage_valid_q[StagePosition-1] && stage_tag_q[StagePosition-1].first) begin
+      linear_q[RowU][0] <= pose_q.h00;
+      linear_q[RowU][1] <= pose_q.h01;
+      linear_q[RowV][0] <= pose_q.h10;
+      linear_q[RowV][1] <= pose_q.h11;
+      linear_q[RowW][0] <= pose_q.h20;
+      linear_q[RowW][1] <= pose_q.h21;
+    end
+    if (stage_valid_q[StageProduct-1] && stage_tag_q[StageProduct-1].first) begin
+      constant_q[RowU] <= pose_q.h02;
+      constant_q[RowV] <= pose_q.h12;
+      constant_q[RowW] <= pose_q.h22;
+    end
+  end
+
+  // vertex position
+  assign position[0] = vertex_pos_t'({stage_tag_q[StageEntry].column, CellShift'(0),
+                                      VertexPosFrac'(0)}) + vertex_pos_t'(mesh_entry_i.du);
+  assign position[1] = vertex_pos_t'({stage_tag_q[StageEntry].row, CellShift'(0),
+                                      VertexPosFrac'(0)}) + vertex_pos_t'(mesh_entry_i.dv);
+
+  // each position bit selects a partial product row of every homogeneous row, so the copies
+  // keep the select load down
+  (* keep *)
+  always_ff @(posedge clk_i) begin
+    for (int row = 0; row < HomogeneousRows; row++) begin
+      position_q[row] <= position;
+    end
+  end
+
+  // coefficient times position, the sign bit of the position subtracting its row
+  always_comb begin
+    for (int row = 0; row < HomogeneousRows; row++) begin
+      for (int operand = 0; operand < Operands; operand++) begin
+        product_rows[row][operand] = '0;
+        for (int unsigned index = 0; index < PositionSign; index++) begin
+          if (position_q[row][operand][index]) begin
+            product_rows[row][operand][index] = wide_t'(linear_q[row][operand]) << index;
+          end
+        end
+        if (position_q[row][operand][PositionSign]) begin
+          product_rows[row][operand][PositionSign] =
+              ~wide_t'(linear_q[row][operand]) << PositionSign;
+          product_rows[row][operand][PositionSign+1] = wide_t'(1) << PositionSign;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int row = 0; row < HomogeneousRows; row++) begin
+      for (int operand = 0; operand < Operands; operand++) begin
+        product[row][operand] = compress(product_rows[row][operand], ProductRows);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int row = 0; row < HomogeneousRows; row++) begin
+      for (int operand = 0; operand < Operands; operand++) begin
+        product_q[row][operand].carry <= product[row][operand].carry[NumeratorWidth-1:0];
+        product_q[row][operand].sum   <= product[row][operand].sum[NumeratorWidth-1:0];
+      end
+    end
+  end
+
+  // both products and the translation
+  always_comb begin
+    for (int row = 0; row < HomogeneousRows; row++) begin
+      sum_rows[row] = '0;
+      for (int operand = 0; operand < Operands; operand++) begin
+        sum_rows[row][2*operand] = wide_t'(product_q[row][operand].sum);
+        sum_rows[row][2*operand+1] = wide_t'(product_q[row][operand].carry);
+      end
+      sum_rows[row][2*Operands] = wide_t'(constant_q[row]) << ConstantShift;
+    end
+  end
+
+  always_comb begin
+    for (int row = 0; row < HomogeneousRows; row++) begin
+      sum[row] = compress(sum_rows[row], SumRows);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int row = 0; row < HomogeneousRows; row++) begin
+      sum_q[row].carry <= sum[row].carry[NumeratorWidth-1:0];
+      sum_q[row].sum   <= sum[row].sum[NumeratorWidth-1:0];
+    end
+  end
+
+  always_comb begin
+    for (int row = 0; row < HomogeneousRows; row++) begin
+      homogeneous_total[row] = add_pair('{carry: wide_t'(sum_q[row].carry),
+                                          sum: wide_t'(sum_q[row].sum)});
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int row = 0; row < HomogeneousRows; row++) begin
+      homogeneous_q[row] <= numerator_t'(homogeneous_total[row]);
+    end
+  end
+
+  // denominator domain and mantissa
+  always_comb begin
+    normalize_in_domain = homogeneous_q[RowW][DenominatorWidth-1:DenominatorFrac+1] == '0 &&
+        (homogeneous_q[RowW][DenominatorFrac] || homogeneous_q[RowW][DenominatorFrac-1]);
+    normalize_half = !homogeneous_q[RowW][DenominatorFrac];
+    if (!normalize_in_domain) begin
+      normalize_mantissa = mantissa_t'(1) << MantissaFrac;
+    end else if (homogeneous_q[RowW][DenominatorFrac]) begin
+      normalize_mantissa = homogeneous_q[RowW][DenominatorFrac-:MantissaWidth];
+    end else begin
+      normalize_mantissa = homogeneous_q[RowW][DenominatorFrac-1-:MantissaWidth];
+    end
+  end
+
+  // the numerators take the exponent of the mantissa before the quotient
+  always_ff @(posedge clk_i) begin
+    mantissa_q <= normalize_mantissa;
+    pending_q[StageReciprocal].in_domain <= normalize_in_domain;
+    for (int row = 0; row < NumeratorRows; row++) begin
+      pending_q[StageReciprocal].numerator[row] <= numerator_scaled_t'($signed(
+          homogeneous_q[row][NumeratorWidth-1-:NumeratorShortWidth]
+      )) <<< normalize_half;
+    end
+    for (int stage = StageReciprocal + 1; stage <= StageRound; stage++) begin
+      pending_q[stage] <= pending_q[stage-1];
+    end
+  end
+
+  // reciprocal of the mantissa
+  gfbc_reproject_reciprocal #(
+      .Latency(ReciprocalLatency)
+  ) u_reciprocal (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_n),
+      .valid_i   (stage_valid_q[StageReciprocal]),
+      .mantissa_i(mantissa_q),
+      .valid_o   (recip_valid),
+      .recip_o   (recip)
+  );
+
+  // quotients with the rounding constant as one more row
+  always_comb begin
+    for (int row = 0; row < NumeratorRows; row++) begin
+      quotient_rows[row] = '0;
+      for (int unsigned index = 0; index < RecipWidth; index++) begin
+        if (recip[index]) begin
+          quotient_rows[row][index] = wide_t'(pending_q[StageQuotient].numerator[row]) << index;
+        end
+      end
+      quotient_rows[row][RecipWidth] = wide_t'(1) << (QuotientShift - 1);
+    end
+  end
+
+  always_comb begin
+    for (int row = 0; row < NumeratorRows; row++) begin
+      quotient[row] = compress(quotient_rows[row], QuotientRows);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int row = 0; row < NumeratorRows; row++) begin
+      quotient_q[row].carry <= quotient[row].carry[QuotientWidth-1:0];
+      quotient_q[row].sum   <= quotient[row].sum[QuotientWidth-1:0];
+    end
+  end
+
+  always_comb begin
+    for (int row = 0; row < NumeratorRows; row++) begin
+      quotient_total[row] = add_pair('{carry: wide_t'(quotient_q[row].carry),
+                                       sum: wide_t'(quotient_q[row].sum)});
+    end
+  end
+
+  // round to the transformed format
+  always_ff @(posedge clk_i) begin
+    for (int row = 0; row < NumeratorRows; row++) begin
+      rounded_q[row] <= quotient_total[row][QuotientWidth-1:QuotientShift];
+    end
+  end
+
+  // saturate, an invalid vertex is written as zero
+  always_ff @(posedge clk_i) begin
+    result_q.valid <= pending_q[StageRound].in_domain;
+    result_q.u <= saturate(rounded_q[RowU]);
+    result_q.v <= saturate(rounded_q[RowV]);
+    if (!pending_q[StageRound].in_domain) begin
+      result_q.u <= '0;
+      result_q.v <= '0;
+    end
+  end
+
+  function automatic transformed_t saturate(rounded_t value);
+    if (value > rounded_t'(transformed_t'({1'b0, {(TransformedWidth - 1) {1'b1}}}))) begin
+      return {1'b0, {(TransformedWidth - 1) {1'b1}}};
+    end
+    if (value < rounded_t'(transformed_t'({1'b1, {(TransformedWidth - 1) {1'b0}}}))) begin
+      return {1'b1, {(TransformedWidth - 1) {1'b0}}};
+    end
+    return transformed_t'(value);
+  endfunction
+
+  // row buffer write, one channel through the mask
+  assign write_valid = stage_valid_q[StageWrite];
+  assign write_slot = stage_tag_q[StageWrite].slot;
+  assign write_column = stage_tag_q[StageWrite].column;
+  assign write_channel = stage_tag_q[StageWrite].channel;
+
+  always_comb begin
+    for (int channel = 0; channel < Channels; channel++) begin
+      write_data[channel] = result_q;
+      write_mask[channel] = {VertexWidth{write_channel == channel_index_t'(channel)}};
+    end
+  end
+
+  assign pose_error_o = write_valid && !result_q.valid;
+
+  // row buffers, the coordinate unit reads two rows that are never the one being written
+  for (genvar slot = 0; slot < BandSlots; slot++) begin : gen_buffer
+    assign buffer_write[slot] = write_valid && write_slot == slot_t'(slot);
+    assign buffer_read[slot] = vertex_read_i.valid &&
+        (vertex_read_i.top_slot == slot_t'(slot) ||
+         next_slot(
+        vertex_read_i.top_slot
+    ) == slot_t'(slot));
+    assign buffer_addr[slot] = buffer_write[slot] ? BufferAddrWidth'(write_column) :
+        BufferAddrWidth'(vertex_read_i.column);
+
+    gfbc_ram_sp #(
+        .Depth(Columns),
+        .Width($bits(vertex_channels_t))
+    ) u_buffer (
+        .clk_i  (clk_i),
+        .req_i  (buffer_write[slot] || buffer_read[slot]),
+        .write_i(buffer_write[slot]),
+        .addr_i (buffer_addr[slot]),
+        .wdata_i(write_data),
+        .wmask_i(write_mask),
+        .rdata_o(buffer_data[slot])
+    );
+  end
+
+  function automatic slot_t next_slot(slot_t slot);
+    return slot == slot_t'(BandSlots - 1) ? '0 : slot + slot_t'(1);
+  endfunction
+
+  // column read data
+  // each channel of the top and bottom row loads under copies of the valid and slot of its own,
+  // because a single pair drove every enable and select of the column register
+  for (genvar copy = 0; copy < ColumnCopies; copy++) begin : gen_column_copy
+    (* keep *)
+    always_ff @(posedge clk_i or negedge rst_n) begin
+      if (!rst_n) begin
+        column_valid_q[copy] <= 1'b0;
+      end else begin
+        column_valid_q[copy] <= vertex_read_i.valid;
+      end
+    end
+
+    (* keep *)
+    always_ff @(posedge clk_i) begin
+      column_slot_q[copy] <= vertex_read_i.top_slot;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int channel = 0; channel < Channels; channel++) begin
+      if (column_valid_q[channel]) begin
+        vertex_column_q.top[channel] <= buffer_data[column_slot_q[channel]][channel];
+      end
+      if (column_valid_q[Channels+channel]) begin
+        vertex_column_q.bottom[channel] <=
+            buffer_data[next_slot(column_slot_q[Channels+channel])][channel];
+      end
+    end
+  end
+
+  assign vertex_column_o = vertex_column_q;
+
+  // configuration checks
+  if (StageWrite > TransformLatency) begin : gen_bad_latency
+    $error("gfbc_reproject_transform: pipeline longer than the transform latency");
+  end
+  if (RowEntries * Rows > (1 << MeshAddrWidth)) begin : gen_bad_table
+    $error("gfbc_reproject_transform: vertex table does not fit the entry address");
+  end
+
+  // assertions
+`ifndef SYNTHESIS
+  // disable iff samples rst_n, which verilator takes for a synchronous use of the reset
+  /* verilator lint_off SYNCASYNCNET */
+  StartAfterRow :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+    start_i.valid |-> !read_valid_q || read_last);
+
+  StartInTable :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+    start_i.valid |-> 32'(start_i.row) < Rows && 32'(start_i.columns) <= Columns &&
+      start_i.columns >= vertex_col_t'(2) && 32'(start_i.slot) < BandSlots);
+
+  ReadInTable :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+    read_valid_q |-> 32'(read_addr_q) < RowEntries * Rows);
+
+  ReadAddressMatchesTag :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+    read_valid_q |-> 32'(read_addr_q) ==
+      Channels * (32'(read_tag_q.row) * Columns + 32'(read_tag_q.column)) +
+      32'(read_tag_q.channel));
+
+  ReciprocalAligned :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+    recip_valid == stage_valid_q[StageQuotient]);
+
+  WriteInRow :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+    write_valid |-> 32'(write_column) < Columns);
+
+  ReadInRow :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+    vertex_read_i.valid |-> 32'(vertex_read_i.column) < Columns &&
+      32'(vertex_read_i.top_slot) < BandSlots);
+
+  // a frame that breaks the timing rules may read a row while it is written
+  ReadNotWritten :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+    start_i.rules_kept |-> (buffer_write & buffer_read) == '0);
+  /* verilator lint_on SYNCASYNCNET */
+`endif
+
+endmodule
