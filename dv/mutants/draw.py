@@ -86,7 +86,7 @@ DECLARATION = re.compile(
     r"^\s*(input|output|inout|logic|wire|reg|bit|int|integer|genvar|typedef|parameter|localparam|"
     r"import|module|endmodule|function|endfunction|return|struct|enum|\}|\)|\.)"
     r"|^\s*[\w:]+(\s*\[[^\]]*\])*\s+\w+(\s*\[[^\]]*\])*\s*[,;]\s*$")
-SKIPPED = re.compile(r"\$error|begin : gen_|^\s*for \(|^\s*case|^\s*//|^\s*/\*|if \(!rst_ni\)")
+SKIPPED = re.compile(r"\$error|begin : gen_|^\s*for \(|^\s*case|^\s*//|^\s*/\*|if \(!rst_ni?\)")
 ASSIGNMENT = re.compile(r"^(\s*(?:assign\s+)?[\w.\[\]+:'\-]+\s*(?:<=|=)\s)")
 
 
