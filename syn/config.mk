@@ -10,23 +10,31 @@ export DESIGN_NAME = $(GFBC_UNIT)
 export DESIGN_NICKNAME = gfbc
 export PLATFORM = ihp-sg13g2
 
+# synthesis file list and macros of the codec or the reprojection engine
+ifneq ($(filter gfbc_reproject%,$(GFBC_UNIT)),)
+GFBC_FILE_LIST := rtl/reproject/reproject_syn.f
+GFBC_MACROS = RM_IHPSG13_1P_1024x64_c2_bm_bist \
+              RM_IHPSG13_1P_1024x32_c2_bm_bist \
+              RM_IHPSG13_1P_64x64_c2_bm_bist
+else
+GFBC_FILE_LIST := rtl/gfbc_syn.f
+GFBC_MACROS = RM_IHPSG13_1P_512x64_c2_bm_bist \
+              RM_IHPSG13_1P_512x32_c2_bm_bist \
+              RM_IHPSG13_1P_256x64_c2_bm_bist
+endif
+
 # sources of the synthesis file list, macro models excluded
 GFBC_SOURCES := $(shell cd $(GFBC_ROOT) && \
   list_sources() { while read -r first second; do \
     if [ "$$first" = "-f" ]; then list_sources < "$$second"; \
     elif [ -n "$$first" ]; then echo "$(GFBC_ROOT)/$$first"; fi; \
-  done; }; list_sources < rtl/gfbc_syn.f)
+  done; }; list_sources < $(GFBC_FILE_LIST))
 
 export VERILOG_FILES = $(GFBC_SOURCES)
 export SDC_FILE = $(GFBC_SYN_DIR)/constraints.sdc
 
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
-
-# macros of the default build
-GFBC_MACROS = RM_IHPSG13_1P_512x64_c2_bm_bist \
-              RM_IHPSG13_1P_512x32_c2_bm_bist \
-              RM_IHPSG13_1P_256x64_c2_bm_bist
 
 export ADDITIONAL_LEFS = $(foreach macro,$(GFBC_MACROS),$(GFBC_SRAM)/lef/$(macro).lef)
 export ADDITIONAL_GDS = $(foreach macro,$(GFBC_MACROS),$(GFBC_SRAM)/gds/$(macro).gds)

@@ -11,7 +11,11 @@ foreach macro $macros {
 }
 
 read_verilog $netlist
-link_design gfbc_top
+set top gfbc_top
+if {[info exists ::env(GFBC_TOP)]} {
+  set top $::env(GFBC_TOP)
+}
+link_design $top
 read_sdc [file join [file dirname [info script]] constraints.sdc]
 
 # wire model before placement
