@@ -882,3 +882,406 @@ holds ``fetch_ready`` low in that state. The decoder testbench reaches it, but
 it is not part of the coverage run. The saturation of the scan beat counter was
 not reached by the cases measured above. ``scan_line_lengths`` now drives a
 scan line of 4,200 beats, but the coverage run has not been repeated with it.
+
+Reprojection engine
+-------------------
+
+``gfbc_reproject`` is verified at its own ports by the testbench
+``tb_reproject``. The testbench drives the video input, the APB transfers and
+the resets from files written by the reprojection reference model
+(``dv/reproject/model``), and compares every output with the model's files
+clock by clock. The model is written from the reprojection engine interface
+specification alone, and expected values never come from the design. A case
+is a JSON file in ``dv/tests/cases/reproject``. ``make case-rp-<name>``
+expands it with the model, builds the testbench for the build the case names
+and runs it from random initial state on the case seed. ``make
+test-reproject`` runs the model self-test and then every case, the full-frame
+cases first. The targets are defined in ``dv/reproject/reproject.mk``.
+
+Checks
+~~~~~~
+
+Every case runs all of the checks below over every clock from clock 0 to the
+end of the run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - check
+     - rule
+   * - output timing
+     - ``out_de_o``, ``out_hsync_o`` and ``out_vsync_o`` equal in every clock
+       the replay of the input lines LD lines and 64 clocks later, and are low
+       in reset and before the first output frame after it
+   * - output pixels
+     - every lane and channel of every DE clock equals the model's pixel, and
+       ``out_pixel_o`` is zero while ``out_de_o`` is low. The lines of a frame
+       that breaks a timing rule, and every line of a frame outside the
+       geometry limits, are not compared
+   * - APB
+     - every transfer completes in the clock the model gives (one wait state
+       for a MESH_DATA read, later for a transfer that meets a reset), PSLVERR
+       and PRDATA equal the model under its mask, and both are zero outside an
+       access phase
+   * - interrupt
+     - ``irq_o`` equals the model in every clock, except where an enabled
+       STATUS bit falls in a window that the specification leaves open
+   * - ports in reset
+     - every output low and PREADY low while ``rst_ni`` is low, and no unknown
+       output bit after reset
+   * - assertions
+     - the concurrent assertions of every unit, on in every build
+   * - files
+     - every stimulus and expected file read to its end, with the record
+       counts of ``args.txt`` and ``expect.txt``
+
+Every flop and memory of the design starts from a random value drawn from the
+case seed (``--x-initial unique`` and ``+verilator+rand+reset+2``), and
+``rst_ni`` is held low for four edges before clock 0. A case passes only when
+the testbench prints ``PASS <case>`` and the simulator exits cleanly. A
+mismatch is printed with its clock, output frame, line, column and channel,
+and the run stops with ``FAIL`` after 20 of them. A design assertion stops the
+run at once.
+
+Builds
+~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - build
+     - PPC
+     - max width
+     - max height
+     - ring lines
+     - R
+     - LD
+   * - ``ppc4_r32_w1920``
+     - 4
+     - 1920
+     - 1200
+     - 32
+     - 14
+     - 16
+   * - ``ppc2_r32_w1920``
+     - 2
+     - 1920
+     - 1200
+     - 32
+     - 14
+     - 16
+   * - ``ppc4_r16_w720``
+     - 4
+     - 720
+     - 1200
+     - 16
+     - 6
+     - 8
+   * - ``ppc4_r64_w2560_h1600``
+     - 4
+     - 2560
+     - 1600
+     - 64
+     - 30
+     - 32
+
+The first is the default configuration. A binary refuses a case made for
+another build.
+
+Test cases
+~~~~~~~~~~
+
+Frames are 320 to 352 pixels wide and 40 to 96 lines high except where the
+row gives a size, and the build is ``ppc4_r32_w1920`` where the row names
+none.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 16 44 18
+
+   * - case
+     - build
+     - what it shows
+     - target
+   * - ``identity_disabled``
+     -
+     - disabled frames of a random and a ramp image, every pixel equal to its
+       input pixel
+     - ``case-rp-identity_disabled``
+   * - ``identity_enabled``
+     -
+     - the identity pose and a zero vertex table in frame and band mode, where
+       the transform is exact
+     - ``case-rp-identity_enabled``
+   * - ``translate_integer``
+     -
+     - translations of (5, 3) and (-7, -14) pixels, the fill colour at the
+       uncovered edges
+     - ``case-rp-translate_integer``
+   * - ``translate_fraction``
+     -
+     - translations in 1/64 pixel and one of (0.3, -0.7) at width 336, frame
+       and band mode
+     - ``case-rp-translate_fraction``
+   * - ``chromatic``
+     -
+     - a constant lens offset of its own for each channel, with a translation
+       on a checker image at 352x48
+     - ``case-rp-chromatic``
+   * - ``chromatic_radial``
+     -
+     - radial barrel offsets of three strengths, one a channel, at 352x80 in
+       frame and band mode
+     - ``case-rp-chromatic_radial``
+   * - ``rotate_limits``
+     -
+     - rotations with a vertical step of exactly 1/16 pixel, both ways, and
+       of 5/64 beyond the limit
+     - ``case-rp-rotate_limits``
+   * - ``scale_limits``
+     -
+     - horizontal scales of 3/2 and 0 (the step limits 48 and 0), 3/4, and
+       1/64 beyond each limit
+     - ``case-rp-scale_limits``
+   * - ``reversal_cell_boundary``
+     -
+     - a zigzag vertex table whose ``v`` turns at every cell boundary, so the
+       window reverses there
+     - ``case-rp-reversal_cell_boundary``
+   * - ``reach``
+     -
+     - vertical translations of 13.75, 14 and -14 lines (R) and of 15 and -15
+       beyond it, RANGE, RANGE_COUNT and their clears
+     - ``case-rp-reach``
+   * - ``outside_frame``
+     -
+     - sources left of, right of, above and below the frame, and a width of
+       322 with a short last beat
+     - ``case-rp-outside_frame``
+   * - ``pose_invalid``
+     -
+     - a perspective that puts vertex denominators outside [1/2, 2) at width
+       1920 (POSE, fill of their cells), then a valid perspective
+     - ``case-rp-pose_invalid``
+   * - ``ppc2``
+     - ``ppc2_r32_w1920``
+     - two pixels a clock with disabled, translated, rotated and scaled frames,
+       band mode and one frame beyond the reach
+     - ``case-rp-ppc2``
+   * - ``random_geometry_1`` to ``random_geometry_3``
+     -
+     - random rotation, scale, translation and perspective on a wave vertex
+       table at widths 480, 720 and 352, both modes
+     - ``case-rp-random_geometry_1`` to ``_3``
+   * - ``size_change_r32``
+     -
+     - a new size every frame up to 1920x40, FRAME_SIZE written two clocks
+       before, in and one clock after the input VSYNC
+     - ``case-rp-size_change_r32``
+   * - ``size_change_r64``
+     - ``ppc4_r64_w2560_h1600``
+     - sizes from 2560x40 to 320x96 with rotations, and a translation of 30
+       lines (R)
+     - ``case-rp-size_change_r64``
+   * - ``ring16_w720``
+     - ``ppc4_r16_w720``
+     - 720x64 frames with translations of 6 lines (R) and 7, then a disabled
+       360x50 frame
+     - ``case-rp-ring16_w720``
+   * - ``ring64_h1600``
+     - ``ppc4_r64_w2560_h1600``
+     - a full 320x1600 frame in band mode with a wave vertex table, then a
+       disabled one
+     - ``case-rp-ring64_h1600``
+   * - ``full_1920_120hz``
+     -
+     - one 1920x1200 frame at the 120 Hz timing (lines of 540 and 539
+       clocks) with the largest steps of the limits, frame mode
+     - ``case-rp-full_1920_120hz``
+   * - ``full_1920_2080x1235``
+     -
+     - the same mapping on 520-clock lines and a gradient image, band mode
+     - ``case-rp-full_1920_2080x1235``
+   * - ``commit_vsync``
+     -
+     - COMMIT in the clock of the output VSYNC in frame and band mode, and
+       pose writes across it
+     - ``case-rp-commit_vsync``
+   * - ``commit_band_before_start``
+     -
+     - COMMIT one clock before the transform start of vertex rows 2 and 3,
+       band mode
+     - ``case-rp-commit_band_before_start``
+   * - ``commit_band_at_start``
+     -
+     - COMMIT in the clock of those starts
+     - ``case-rp-commit_band_at_start``
+   * - ``commit_band_after_start``
+     -
+     - COMMIT one clock after those starts
+     - ``case-rp-commit_band_after_start``
+   * - ``mesh_write_enabled``
+     -
+     - vertex table accesses refused while CTRL or the current frame is
+       enabled and with the setup phase in ``V``, then accepted, up to the last
+       entry and one past it
+     - ``case-rp-mesh_write_enabled``
+   * - ``registers``
+     -
+     - reset values, PSLVERR on read-only and unlisted offsets, FRAME_SIZE
+       clamping, pose sign copies, reserved and address bits 1:0, W1C
+     - ``case-rp-registers``
+   * - ``status_clear_event``
+     -
+     - W1C of RANGE, OUT_FRAME and IN_FRAME in the clock of their event,
+       counter reads at their change, IRQ_EN writes
+     - ``case-rp-status_clear_event``
+   * - ``reset_mid_frame``
+     -
+     - reset in an enabled frame, register reads from the first clock after
+       it, output idle until the next whole frame
+     - ``case-rp-reset_mid_frame``
+   * - ``reset_mid_commit``
+     -
+     - reset falling in the access phase of a COMMIT in band mode, the pose
+       read back after it
+     - ``case-rp-reset_mid_commit``
+   * - ``geometry_g1``
+     -
+     - G1 broken by VSYNC falling in the middle of a line, GEOMETRY and
+       ``irq_o``, the next frame exact
+     - ``case-rp-geometry_g1``
+   * - ``geometry_g2``
+     -
+     - G2 broken by DE of active line 0 inside HSYNC
+     - ``case-rp-geometry_g2``
+   * - ``geometry_g3``
+     -
+     - G3 broken by a one-clock DE gap in active line H / 2
+     - ``case-rp-geometry_g3``
+   * - ``geometry_g4``
+     -
+     - G4 broken by a front porch line of 63 clocks
+     - ``case-rp-geometry_g4``
+   * - ``geometry_g5``
+     -
+     - G5 broken by DE of active line 3 ending one clock before the next line
+     - ``case-rp-geometry_g5``
+   * - ``geometry_g6``
+     -
+     - G6 broken by 31 blanking clocks between active lines 3 and 4
+     - ``case-rp-geometry_g6``
+   * - ``geometry_g7``
+     -
+     - G7 broken by a blank last active line
+     - ``case-rp-geometry_g7``
+   * - ``geometry_g8``
+     -
+     - G8 broken by a frame without back porch on 112-clock lines. The
+       frames around it keep a horizontal blanking of exactly 32
+     - ``case-rp-geometry_g8``
+
+Every geometry case runs a frame within the limits, the broken frame and
+another frame within the limits, and reads and clears STATUS.GEOMETRY.
+
+Ring and fetch testbench
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+``tb_ring_fetch`` runs the line ring and the window fetch together and checks
+the window words, the tap records, WINDOW, LATE and the forced write against
+a reference of its own, written from the interface specification and the
+units document. ``make test-ring-fetch`` builds it at PPC 4 and 2 with rings
+of 32 and 16 lines (``max_width`` 720) and runs each build on seeds 1 and 2
+with random initial state. Frames within the geometry limits alternate with
+frames at scales of 4 and 8, backward and steep mappings, rows out of reach,
+invalid cells and a reset in mid-line. Within the limits the testbench
+requires that no write is forced and that a model of each write buffer never
+holds more than 5 words. Outside them it requires at least one forced write
+and one LATE in each run. ``dv/reproject/unit/README.rst`` lists the sequence
+and the checks.
+
+Model self-test and coordinate accuracy
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``python3 dv/reproject/model/rp_selftest.py`` runs first in ``make
+test-reproject``. It checks the model against hand-computed values (identity
+and translations, the seed table, blend rounding, the group window, the replay
+of 539- and 540-clock lines, register reads and the transform start clocks)
+and measures the accuracy of the fixed-point arithmetic. The last run gave 78
+checks passed and the figures below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - quantity
+     - largest value
+     - bound
+   * - reciprocal after the second Newton step, relative, every mantissa
+     - 3.35e-8
+     - 4.3e-8
+   * - reciprocal of the denominator, relative, 400,004 denominators
+     - 5.73e-8
+     - 1.1e-7
+   * - source coordinate against the double-precision reference, 104
+       enabled frames of 39 cases
+     - 0.0184 pixel
+     - 1/16 pixel
+
+Register header
+~~~~~~~~~~~~~~~
+
+``make test-rp-regs`` compiles a program against ``sw/gfbc_reproject_regs.h``
+that prints every register's offset and reset value and every field mask, and
+compares them with the register map of the model and the register table of
+the specification. The reset values of CONFIG, MAX_SIZE, MESH_SIZE and
+FRAME_SIZE are those of the default configuration. The target is defined in
+``dv/reproject/regs/regs.mk``. The header and the model
+are not compared with the RTL here, because ``registers`` compares the RTL
+with the model.
+
+Gaps
+~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - gap
+     - test that would close it
+   * - LATE is not predicted by the model, so no pixel of a frame outside the
+       geometry limits is compared, and LATE in STATUS is left open there
+     - a model of the bank arbitration, or a rule in the specification that
+       bounds the lines that may set LATE
+   * - a forced write within the limits is found only by the ring and fetch
+       testbench, because the ring cannot judge the limits and has no
+       assertion for it
+     - a monitor of the forced writes in ``tb_reproject`` during frames that
+       the model marks within the limits, at widths up to 2560
+   * - the ring and fetch testbench runs frames of at most 352 pixels and
+       rings of 16 and 32 lines only, without 64-clock blank lines and with a
+       fixed DE start
+     - builds at ring 64 and ``max_width`` 2560 with a frame of 1920 pixels,
+       64-clock blank lines and a DE start that moves
+   * - no case runs at the shortest line (64 clocks), the shortest front
+       porch (2 clocks) or the shortest vertical blanking (``6 C + 80``)
+     - a case at each minimum within the limits, as ``geometry_g8`` does for
+       the horizontal blanking
+   * - CTRL or FILL written in clock ``V``, an input and an output VSYNC in
+       one clock (which needs a 64-clock line), COMMIT at the start of vertex
+       row 1 and a MESH_DATA read that meets a reset
+     - accesses placed exactly at those clocks
+   * - line offsets of 8191 and more, and RANGE_COUNT at 0xFFFFFFFF
+     - a G4 break with one line longer than 8191 clocks. The count needs
+       about 10^9 clocks and is not reachable in simulation time
+   * - no formal proof of the schedule (read deadlines, write buffer bound,
+       read after write) and no coverage measurement of the block.
+       ``make formal`` and ``make coverage`` cover the codec only
+     - coverage builds of ``tb_reproject`` with cover points for the meeting
+       requests, and bounded proofs of the ring and fetch
+   * - the planted faults of ``dv/mutants/reproject.tsv`` have not been run,
+       because ``dv/mutants/run.sh`` reads only the codec's table
+     - a table argument for ``run.sh`` and a run of the 30 faults
+   * - every run is a two-state Verilator simulation, and there is no
+       gate-level run of the block, so X propagation from flops without reset
+       is not seen
+     - a four-state RTL run of a few cases and a gate-level case
