@@ -12,11 +12,13 @@ JOBS := $(shell awk -v cores=$$(nproc) '/^MemAvailable:/ { n = int($$2 / 1572864
 	if (n < 1) n = 1; print (n < cores ? n : cores) }' /proc/meminfo)
 endif
 export TMPDIR ?= /tmp
+# A sub-make gets its own -j only when no jobserver is open, so that nested makes share one.
+PARALLEL = $(if $(findstring --jobserver,$(MAKEFLAGS)),,-j $(JOBS))
 
-.PHONY: help lint test elab formal mutants coverage synth place pnr gls python clean
+.PHONY: help check lint test selftest elab formal mutants coverage synth place pnr gls python clean
 
 help:
-	@echo "targets: lint elab test formal mutants mutants-ci coverage quality synth place pnr gls clean"
+	@echo "targets: check lint elab test selftest formal mutants mutants-ci coverage quality synth place pnr gls clean"
 
 # python environment with the packages the model imports
 $(BUILD)/venv/.done:
@@ -43,11 +45,19 @@ lint:
 	verilator --lint-only -Wall -f $(RTL_F) --top-module $(TOP)
 	slang -f $(RTL_F) --top $(TOP) -Wextra -Werror -Wno-useless-cast --error-limit=50
 	@echo "lint: verilator and slang clean on $(TOP)"
+	verilator --lint-only -Wall -f rtl/reproject/reproject.f --top-module gfbc_reproject
+	slang -f rtl/reproject/reproject.f --top gfbc_reproject -Wextra -Werror -Wno-useless-cast \
+		--error-limit=50
+	@echo "lint: verilator and slang clean on gfbc_reproject"
 
+# each top in turn, with the same checks
 elab:
 	mkdir -p $(BUILD)/elab
-	yosys -q -l $(BUILD)/elab/elab.log -s syn/elab.ys
-	@echo "elab: no latch, loop, undriven or multiply driven net"
+	GFBC_TOP=gfbc_top GFBC_FILES=rtl/gfbc_syn.f yosys -q -l $(BUILD)/elab/elab.log -c syn/elab.tcl
+	@echo "elab: no latch, loop, undriven or multiply driven net in gfbc_top"
+	GFBC_TOP=gfbc_reproject GFBC_FILES=rtl/reproject/reproject_syn.f \
+		yosys -q -l $(BUILD)/elab/elab_reproject.log -c syn/elab.tcl
+	@echo "elab: no latch, loop, undriven or multiply driven net in gfbc_reproject"
 
 include dv/dv.mk
 include dv/unit/palette/palette.mk
@@ -59,21 +69,46 @@ include dv/mutants/mutants.mk
 include dv/coverage/coverage.mk
 include dv/tests/regs/regs.mk
 include dv/gls/gls.mk
+include dv/reproject/reproject.mk
+include dv/reproject/unit/ring_fetch.mk
+include dv/reproject/regs/regs.mk
+
+# The parts of make test run side by side, the top-level cases first because their builds and
+# long cases take longest. Each part's output is printed in one piece when it ends.
+TEST_PARTS := test-top test-reproject test-palette test-decoder test-arbiter quality selftest \
+	test-regs test-ring-fetch test-rp-regs
 
 test: python
+	@$(MAKE) --no-print-directory -k $(PARALLEL) --output-sync=recurse $(TEST_PARTS) \
+		PYTHON=$(abspath $(PYTHON))
+
+selftest: python
 	$(PYTHON) dv/model/selftest.py
-	$(MAKE) --no-print-directory test-palette PYTHON=$(abspath $(PYTHON))
-	$(MAKE) --no-print-directory test-arbiter
-	$(MAKE) --no-print-directory test-decoder PYTHON=$(abspath $(PYTHON))
-	$(MAKE) --no-print-directory test-top PYTHON=$(abspath $(PYTHON))
-	$(MAKE) --no-print-directory test-regs PYTHON=$(abspath $(PYTHON))
-	$(MAKE) --no-print-directory quality PYTHON=$(abspath $(PYTHON))
+
+# The checks of CI run side by side under one jobserver, and coverage waits for the cases of
+# test. The last line adds up the tallies of the parts, and a target that fails without a tally
+# counts as one failure.
+CHECKS := lint elab test formal mutants-ci coverage
+
+check: python
+	@$(MAKE) --no-print-directory -k $(PARALLEL) --output-sync=recurse $(CHECKS) 2>&1 | \
+		tee $(BUILD)/check.log; \
+	awk -v status=$${PIPESTATUS[0]} '/^[0-9]+ passed, [0-9]+ failed$$/ { pass += $$1; fail += $$3 } \
+		END { if (status && !fail) fail = 1; print pass + 0 " passed, " fail + 0 " failed"; \
+		exit (fail > 0) }' $(BUILD)/check.log
+
+coverage: | $(filter test,$(MAKECMDGOALS))
+
+# the codec by default, any other top in a folder of its own
+SYN_TOP ?= gfbc_top
+SYN_DIR := $(BUILD)/$(if $(filter gfbc_top,$(SYN_TOP)),synth,synth-$(SYN_TOP))
 
 synth:
-	mkdir -p $(BUILD)/synth
-	cd $(BUILD)/synth && make -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/config.mk) synth
-	set -o pipefail; GFBC_NETLIST=$(abspath $(BUILD))/synth/results/ihp-sg13g2/gfbc/base/1_2_yosys.v \
-		sta -no_init -no_splash -exit syn/sta.tcl | tee $(BUILD)/synth/sta.log
+	mkdir -p $(SYN_DIR)
+	cd $(SYN_DIR) && make -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/config.mk) \
+		GFBC_UNIT=$(SYN_TOP) synth
+	set -o pipefail; GFBC_NETLIST=$(abspath $(SYN_DIR))/results/ihp-sg13g2/gfbc/base/1_2_yosys.v \
+		GFBC_TOP=$(SYN_TOP) sta -no_init -no_splash -exit syn/sta.tcl | tee $(SYN_DIR)/sta.log
 
 # placed timing of the make synth netlist, without routing
 PLACE_STEPS := 2_1_floorplan 2_2_floorplan_macro 2_3_floorplan_tapcell 2_4_floorplan_pdn \

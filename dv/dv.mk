@@ -8,17 +8,20 @@ DV_SOURCES := $(wildcard rtl/*.f rtl/*/*.f rtl/*/*.sv rtl/*/*/*.sv) dv/tb/tb.f $
 DV_MODEL := $(wildcard dv/model/*.py)
 
 # the longest cases start first so that a parallel run ends with the short ones
-DV_LONG_CASES := full_2560 scan_120hz free_phase sweep_720_ppc4_i2 edge_last_store_word \
-	edge_overrun_saturation stress_random_start_ppc2
+DV_LONG_CASES := full_2560 edge_last_store_word free_phase scan_120hz edge_overrun_saturation \
+	stress_sizes_ppc2 sweep_720_ppc4_i2 stress_coherent_refresh stress_resets stress_window_commits \
+	stress_random_start_ppc2
 DV_ALL_CASES := $(sort $(basename $(notdir $(wildcard dv/tests/cases/*.json))))
 DV_CASES := $(filter $(DV_ALL_CASES),$(DV_LONG_CASES)) $(filter-out $(DV_LONG_CASES),$(DV_ALL_CASES))
 
 VERILATOR ?= verilator
 DV_PYTHON ?= $(if $(wildcard $(PYTHON)),$(PYTHON),python3)
-DV_JOBS ?= $(or $(JOBS),4)
 DV_BUILD_JOBS ?= 2
+# -O1 compiles in about 60% of the time of Verilator's default -Os, and the cases run about 10%
+# slower
+DV_OPT_FAST ?= -O1
 DV_CASE_TIMEOUT ?= 3600
-DV_CASE_BUILD ?= yes
+DV_COVERAGE ?= yes
 
 DV_PARAMS_ppc4_i3 := -GPPC=4 -GITERS=3 -GMAX_WIDTH=1920 -GMAX_HEIGHT=1200
 DV_PARAMS_ppc4_i1 := -GPPC=4 -GITERS=1 -GMAX_WIDTH=1920 -GMAX_HEIGHT=1200
@@ -34,48 +37,74 @@ DV_PARAMS_COMMON := -GFIFO_DEPTH=16
 DV_LATENCY_CASES := latency_i1 latency_i2 latency_i3 latency_i4
 DV_LATENCY_STEP := 16
 
-# warnings are reported by make lint, so they do not stop a simulation build
-DV_VFLAGS := --binary --timing --assert --x-initial unique --x-assign unique \
+# Warnings are reported by make lint, so they do not stop a simulation build. Verilator only
+# writes the C++, and the compile is a sub-make so that it takes its jobs from the jobserver.
+DV_VFLAGS := --cc --exe --main --timing --assert --x-initial unique --x-assign unique \
 	--timescale 1ns/1ps -Wno-fatal -O2 --top-module tb_gfbc
+DV_COV_VFLAGS := --coverage-line --coverage-user
+
+# The cases run on the builds with coverage counters, so that make coverage merges the files of
+# the make test run. The plain builds serve the register check and the planted faults.
+DV_COV_DIR := $(DV_BUILD_ROOT)/cov
+DV_RUN_DIR := $(if $(filter yes,$(DV_COVERAGE)),$(DV_COV_DIR),$(DV_SIM_DIR))
+DV_BINARIES := $(foreach dir,$(DV_SIM_DIR) $(DV_COV_DIR),$(DV_BUILDS:%=$(dir)/%/Vtb_gfbc))
+
+# build of each case, ppc4_i1 where the case names none (as in gen_case.py)
+DV_CASE_BUILDS := $(shell grep -o '"build": *"[^"]*"' /dev/null dv/tests/cases/*.json | \
+	sed -e 's|.*/||' -e 's|\.json:"build": *"|:|' -e 's|"$$||')
+dv_case_build = $(or $(patsubst $1:%,%,$(filter $1:%,$(DV_CASE_BUILDS))),ppc4_i1)
+DV_RESULTS := $(DV_CASES:%=$(DV_CASE_OUT)/%/result)
 
 .PHONY: dv-builds test-top latency-per-iteration
-.PRECIOUS: $(DV_SIM_DIR)/%/Vtb_gfbc
+.PRECIOUS: $(DV_BINARIES) $(DV_CASE_OUT)/%/args.txt
 
-dv-builds: $(foreach build,$(DV_BUILDS),$(DV_SIM_DIR)/$(build)/Vtb_gfbc)
+dv-builds: $(DV_BUILDS:%=$(DV_RUN_DIR)/%/Vtb_gfbc)
 
-$(DV_SIM_DIR)/%/Vtb_gfbc: $(DV_SOURCES)
-	@test -n "$(DV_PARAMS_$*)" || { echo "unknown build $*"; exit 1; }
-	@mkdir -p $(DV_SIM_DIR)/$*
-	$(VERILATOR) $(DV_VFLAGS) $(DV_PARAMS_COMMON) $(DV_PARAMS_$*) -j $(DV_BUILD_JOBS) \
-		--Mdir $(DV_SIM_DIR)/$* -o Vtb_gfbc -f rtl/gfbc.f -f dv/tb/tb.f \
-		> $(DV_SIM_DIR)/$*/build.log 2>&1 || { tail -n 30 $(DV_SIM_DIR)/$*/build.log; exit 1; }
+$(DV_BINARIES): $(DV_SOURCES)
+	@test -n "$(DV_PARAMS_$(notdir $(@D)))" || { echo "unknown build $(notdir $(@D))"; exit 1; }
+	@mkdir -p $(@D)
+	@$(VERILATOR) $(DV_VFLAGS) $(if $(filter $(DV_COV_DIR)/%,$@),$(DV_COV_VFLAGS)) \
+		$(DV_PARAMS_COMMON) $(DV_PARAMS_$(notdir $(@D))) --output-groups $(DV_BUILD_JOBS) \
+		--Mdir $(@D) -o Vtb_gfbc -f rtl/gfbc.f -f dv/tb/tb.f > $(@D)/build.log 2>&1 || \
+		{ tail -n 30 $(@D)/build.log; exit 1; }
+	@$(MAKE) --no-print-directory -C $(@D) -f Vtb_gfbc.mk OPT_FAST=$(DV_OPT_FAST) \
+		>> $(@D)/build.log 2>&1 || { tail -n 30 $(@D)/build.log; exit 1; }
 
-# generate the case, build its binary, run it and keep the log and the verdict next to the
-# generated files
-case-%: dv/tests/cases/%.json $(DV_MODEL)
-	@rm -rf $(DV_CASE_OUT)/$* && mkdir -p $(DV_CASE_OUT)/$*
-	@echo "FAIL $*: did not finish" > $(DV_CASE_OUT)/$*/result
-	@$(DV_PYTHON) dv/model/gen_case.py $< $(DV_CASE_OUT)/$* > $(DV_CASE_OUT)/$*/gen.log 2>&1 || \
-		{ tail -n 20 $(DV_CASE_OUT)/$*/gen.log; echo "FAIL $*: case generation failed" | \
-		tee $(DV_CASE_OUT)/$*/result; exit 1; }
-	@build=$$(sed -n 's/^+build=//p' $(DV_CASE_OUT)/$*/args.txt); \
-	seed=$$(sed -n 's/^+seed=//p' $(DV_CASE_OUT)/$*/args.txt); \
-	verdict() { echo "$$1" | tee $(DV_CASE_OUT)/$*/result; }; \
+# the case is generated while its binary builds
+$(DV_CASE_OUT)/%/args.txt: dv/tests/cases/%.json $(DV_MODEL)
+	@rm -rf $(@D) && mkdir -p $(@D)
+	@$(DV_PYTHON) dv/model/gen_case.py $< $(@D) > $(@D)/gen.log 2>&1 || \
+		{ rm -f $@; tail -n 20 $(@D)/gen.log; echo "FAIL $*: case generation failed"; exit 1; }
+
+$(foreach name,$(DV_CASES),$(eval \
+	$(DV_CASE_OUT)/$(name)/result: $(DV_RUN_DIR)/$(call dv_case_build,$(name))/Vtb_gfbc))
+
+# run the case and keep the log and the verdict next to the generated files, with the coverage
+# file of a passed run on a coverage build
+$(DV_CASE_OUT)/%/result: $(DV_CASE_OUT)/%/args.txt
+	@rm -f $(@D)/sim.log $(@D)/run.dat $(@D)/coverage.dat
+	@echo "FAIL $*: did not finish" > $@
+	@build=$$(sed -n 's/^+build=//p' $<); \
+	seed=$$(sed -n 's/^+seed=//p' $<); \
+	verdict() { echo "$$1" | tee $@; }; \
+	binary=$(DV_RUN_DIR)/$$build/Vtb_gfbc; \
 	test -n "$$build" && test -n "$$seed" || { verdict "FAIL $*: no build or seed in args.txt"; exit 1; }; \
-	if [ "$(DV_CASE_BUILD)" = no ]; then test -x $(DV_SIM_DIR)/$$build/Vtb_gfbc; \
-	else $(MAKE) -s --no-print-directory $(DV_SIM_DIR)/$$build/Vtb_gfbc; fi || \
-		{ verdict "FAIL $*: build $$build failed"; exit 1; }; \
+	test -x $$binary || { verdict "FAIL $*: no binary of build $$build"; exit 1; }; \
 	start=$$(date +%s); \
-	timeout $(DV_CASE_TIMEOUT) $(DV_SIM_DIR)/$$build/Vtb_gfbc \
-		$$(cat $(DV_CASE_OUT)/$*/args.txt $(DV_CASE_OUT)/$*/expect.txt) \
-		+case=$* +case_dir=$(DV_CASE_OUT)/$* \
+	timeout $(DV_CASE_TIMEOUT) $$binary \
+		$$(cat $< $(@D)/expect.txt) +case=$* +case_dir=$(@D) \
 		+verilator+rand+reset+2 +verilator+seed+$$seed \
-		> $(DV_CASE_OUT)/$*/sim.log 2>&1; \
+		$(if $(filter yes,$(DV_COVERAGE)),+verilator+coverage+file+$(@D)/run.dat) \
+		> $(@D)/sim.log 2>&1; \
 	rc=$$?; \
-	echo "simulation $$(( $$(date +%s) - start )) s" >> $(DV_CASE_OUT)/$*/sim.log; \
-	result=$$(grep -E '^(PASS|FAIL) ' $(DV_CASE_OUT)/$*/sim.log | tail -n 1); \
-	if [ $$rc -eq 0 ] && [ "$$result" = "PASS $*" ]; then verdict "$$result"; exit 0; fi; \
-	grep -E '%(Error|Fatal)' $(DV_CASE_OUT)/$*/sim.log | head -n 5; \
+	echo "simulation $$(( $$(date +%s) - start )) s" >> $(@D)/sim.log; \
+	result=$$(grep -E '^(PASS|FAIL) ' $(@D)/sim.log | tail -n 1); \
+	if [ $$rc -eq 0 ] && [ "$$result" = "PASS $*" ]; then \
+		$(if $(filter yes,$(DV_COVERAGE)),test -s $(@D)/run.dat && \
+			mv $(@D)/run.dat $(@D)/coverage.dat || { verdict "FAIL $*: no coverage file"; exit 1; };) \
+		verdict "$$result"; exit 0; \
+	fi; \
+	grep -E '%(Error|Fatal)' $(@D)/sim.log | head -n 5; \
 	case "$$result" in \
 	FAIL*) verdict "$$result" ;; \
 	*) if [ $$rc -eq 124 ]; then verdict "FAIL $*: time-out after $(DV_CASE_TIMEOUT) s"; \
@@ -83,11 +112,18 @@ case-%: dv/tests/cases/%.json $(DV_MODEL)
 	esac; \
 	exit 1
 
-# every binary is built before the cases start, and the parallel cases only use them, because
-# two runs that found a source newer than a binary would otherwise both rebuild it
+# one case, run again even when its verdict is newer than its sources
+case-%:
+	@rm -f $(DV_CASE_OUT)/$*/result
+	@$(MAKE) -s --no-print-directory $(PARALLEL) $(DV_CASE_OUT)/$*/result || \
+		{ test -x $(DV_RUN_DIR)/$(call dv_case_build,$*)/Vtb_gfbc || \
+		echo "FAIL $*: build $(call dv_case_build,$*) failed"; exit 1; }
+
+# Every case runs again. A case starts as soon as its own binary is built, in the order of
+# DV_CASES, so the long cases and their builds come first.
 test-top:
-	@$(MAKE) -s --no-print-directory -j $(DV_JOBS) dv-builds || { echo "FAIL: testbench build"; exit 1; }
-	@$(MAKE) -s --no-print-directory -k -j $(DV_JOBS) DV_CASE_BUILD=no $(addprefix case-,$(DV_CASES)) || true
+	@rm -f $(DV_RESULTS)
+	@$(MAKE) -s --no-print-directory -k $(PARALLEL) $(DV_RESULTS) || true
 	@passed=0; failed=0; failures=""; \
 	for name in $(DV_CASES) latency_per_iteration; do \
 		if [ $$name = latency_per_iteration ]; then \

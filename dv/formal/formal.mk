@@ -9,18 +9,34 @@ FORMAL_SOURCES := $(shell cat rtl/common/common.f rtl/arbiter/arbiter.f rtl/deco
 	dv/formal/formal_arbiter_pkg.sv dv/formal/formal_arbiter_env.sv dv/formal/formal_decoder_pkg.sv \
 	$(foreach proof,$(FORMAL_PROOFS),dv/formal/formal_$(proof).sv) dv/formal/tb_formal.sv
 
-.PHONY: formal
+# Each task is a make job, so the proofs share the jobserver with the other checks, and the
+# slowest proofs start first.
+FORMAL_FIRST := arbiter_write arbiter_fetch_bound arbiter_drop decoder_cache
+FORMAL_TASKS := $(foreach proof,$(filter $(FORMAL_PROOFS),$(FORMAL_FIRST)) \
+	$(filter-out $(FORMAL_FIRST),$(FORMAL_PROOFS)),$(proof)-prove) $(FORMAL_PROOFS:%=%-cover)
+
+.PHONY: formal $(FORMAL_TASKS:%=formal-%)
+
+$(FORMAL_TASKS:%=formal-%): formal-%:
+	@mkdir -p $(FORMAL_BUILD)
+	@TMPDIR=/tmp sby -f -d $(FORMAL_BUILD)/$* dv/formal/$(firstword $(subst -, ,$*)).sby \
+		$(lastword $(subst -, ,$*)) > $(FORMAL_BUILD)/$*.log 2>&1; true
+
+# a failed build leaves no binary, and the SVA runs below report it
+$(FORMAL_BUILD)/sva/Vtb_formal: $(FORMAL_SOURCES)
+	@rm -rf $(@D) && mkdir -p $(@D)
+	@verilator --cc --exe --main --timing --assert --x-initial unique --x-assign unique \
+		--timescale 1ns/1ps -Wno-fatal -O2 --top-module tb_formal --output-groups $(FORMAL_JOBS) \
+		--Mdir $(@D) -o Vtb_formal $(FORMAL_SOURCES) > $(@D)/build.log 2>&1 || true
+	@$(MAKE) --no-print-directory -C $(@D) -f Vtb_formal.mk >> $(@D)/build.log 2>&1 || true
 
 # Each proof has a prove task and a cover task, and both must pass. The engine and depth of the
 # prove task are read from its .sby file, so a bounded proof reports its depth. A timeout, an
 # unknown result or a missing status counts as a failure.
 formal:
-	@mkdir -p $(FORMAL_BUILD)
-	@printf '%s\n' $(foreach proof,$(FORMAL_PROOFS),$(proof):prove $(proof):cover) | \
-		xargs -P $(FORMAL_JOBS) -I {} sh -c 'proof=$${1%:*}; task=$${1#*:}; \
-			rm -rf $(FORMAL_BUILD)/$$proof-$$task; \
-			TMPDIR=/tmp sby -f -d $(FORMAL_BUILD)/$$proof-$$task dv/formal/$$proof.sby $$task \
-				> $(FORMAL_BUILD)/$$proof-$$task.log 2>&1; true' sh {}
+	@rm -rf $(FORMAL_TASKS:%=$(FORMAL_BUILD)/%) $(FORMAL_TASKS:%=$(FORMAL_BUILD)/%.log)
+	@$(MAKE) --no-print-directory -k $(PARALLEL) $(FORMAL_TASKS:%=formal-%) \
+		$(FORMAL_BUILD)/sva/Vtb_formal
 	@passed=0; failed=0; \
 	for proof in $(FORMAL_PROOFS); do \
 		sby_file=dv/formal/$$proof.sby; \
@@ -48,11 +64,7 @@ formal:
 			grep -h -m 3 'failed assertion\|unreached cover\|ERROR' $(FORMAL_BUILD)/$$proof-*.log 2>/dev/null; \
 		fi; \
 	done; \
-	mkdir -p $(FORMAL_BUILD)/sva; \
-	if verilator --binary --timing --assert --x-initial unique --x-assign unique \
-		--timescale 1ns/1ps -Wno-fatal -O2 --top-module tb_formal -j $(FORMAL_JOBS) \
-		--Mdir $(FORMAL_BUILD)/sva -o Vtb_formal $(FORMAL_SOURCES) \
-		> $(FORMAL_BUILD)/sva/build.log 2>&1; then \
+	if test -x $(FORMAL_BUILD)/sva/Vtb_formal; then \
 		for seed in $(FORMAL_SVA_SEEDS); do \
 			if $(FORMAL_BUILD)/sva/Vtb_formal +seed=$$seed +verilator+rand+reset+2 \
 				+verilator+seed+$$seed > $(FORMAL_BUILD)/sva/seed$$seed.log 2>&1 \

@@ -2,7 +2,8 @@
 set -uo pipefail
 
 root=$(cd "$(dirname "$0")/../.." && pwd)
-table=$root/dv/mutants/mutants.tsv
+# the codec's rows (m..) and the reprojection engine's rows (r..)
+tables=("$root/dv/mutants/mutants.tsv" "$root/dv/mutants/reproject.tsv")
 build=$(cd "$root" && realpath -m "${BUILD:-build}")
 python=$(cd "$root" && realpath -m "${PYTHON:-$build/venv/bin/python}")
 out=$build/mutants
@@ -13,7 +14,7 @@ memory_jobs=$(awk '/^MemAvailable:/ { n = int($2 / 1048576); print (n < 1 ? 1 : 
 case_timeout=${MUTANT_TIMEOUT:-600}
 
 rows() {
-  awk -F'\t' -v select="$1" '!/^#/ && $1 != "id" && (select == "all" || (select == "ci" && $10 == "yes") || $1 == select)' "$table"
+  awk -F'\t' -v select="$1" '!/^#/ && $1 != "id" && (select == "all" || (select == "ci" && $10 == "yes") || $1 == select)' "${tables[@]}"
 }
 
 run_one() {
@@ -60,11 +61,15 @@ run_one() {
     return
   fi
 
-  # The cases are short, so the model is compiled without optimization to save build time. A
-  # wall-clock time-out is no kill, but the testbench watchdog is.
-  make -C "$copy" -s --no-print-directory "case-$test" BUILD="$copy/build" PYTHON="$python" \
-    DV_JOBS=1 DV_BUILD_JOBS=1 DV_CASE_TIMEOUT="$case_timeout" \
-    OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0 > "$copy/run.log" 2>&1
+  # The cases are short, so the model is compiled without optimization and without coverage
+  # counters to save build time. A wall-clock time-out is no kill, but the testbench watchdog is.
+  # A reprojection row runs a case of that block.
+  local target=case-$test
+  [[ $id == r* ]] && target=case-rp-$test
+  make -C "$copy" -s --no-print-directory "$target" BUILD="$copy/build" PYTHON="$python" \
+    JOBS=1 DV_BUILD_JOBS=1 RP_BUILD_JOBS=1 RP_JOBS=1 DV_COVERAGE=no \
+    DV_CASE_TIMEOUT="$case_timeout" RP_CASE_TIMEOUT="$case_timeout" \
+    DV_OPT_FAST=-O0 OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0 > "$copy/run.log" 2>&1
   local result
   if grep -q "^PASS $test\$" "$copy/run.log"; then
     result=survived
@@ -95,12 +100,23 @@ if [ "${1:-}" = "--one" ]; then
   exit 0
 fi
 
+# make runs the rows as jobs of its own with --one, then asks for the tally only
+mode=run
+case "${1:-}" in
+  --list | --tally) mode=${1#--}; shift ;;
+esac
 select=${1:-all}
 ids=$(rows "$select" | cut -f1)
 [ -n "$ids" ] || { echo "no mutants selected"; exit 1; }
-[ -x "$python" ] || { echo "no python at $python"; exit 1; }
-mkdir -p "$out"
-printf '%s\n' $ids | xargs -P "$jobs" -I{} "$0" --one {}
+if [ $mode = list ]; then
+  echo $ids
+  exit 0
+fi
+if [ $mode = run ]; then
+  [ -x "$python" ] || { echo "no python at $python"; exit 1; }
+  mkdir -p "$out"
+  printf '%s\n' $ids | xargs -P "$jobs" -I{} "$0" --one {}
+fi
 
 passed=0
 failed=0

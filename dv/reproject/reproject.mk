@@ -33,6 +33,8 @@ RP_VFLAGS := --binary --timing --assert --x-initial unique --x-assign unique \
 	--timescale 1ns/1ps -Wno-fatal -O2 --top-module tb_reproject
 
 RP_SUBMAKE = $(MAKE) -s --no-print-directory -f $(RP_MAKEFILE) RP_PYTHON=$(RP_PYTHON)
+# a sub-make takes its own jobs only where no jobserver is open
+RP_PARALLEL = $(if $(findstring --jobserver,$(MAKEFLAGS)),,-j $(RP_JOBS))
 
 .PHONY: rp-builds test-reproject
 .PRECIOUS: $(RP_SIM_DIR)/%/Vtb_reproject
@@ -92,8 +94,8 @@ test-reproject:
 		echo "PASS model_selftest" > $(RP_CASE_OUT)/model_selftest.result || \
 		echo "FAIL model_selftest: $$(tail -n 1 $(RP_CASE_OUT)/model_selftest.log)" | \
 		tee $(RP_CASE_OUT)/model_selftest.result
-	@$(RP_SUBMAKE) -k -j $(RP_JOBS) rp-builds || echo "FAIL: a reprojection testbench build failed"
-	@$(RP_SUBMAKE) -k -j $(RP_JOBS) RP_CASE_BUILD=no $(addprefix case-rp-,$(RP_CASES)) || true
+	@$(RP_SUBMAKE) -k $(RP_PARALLEL) rp-builds || echo "FAIL: a reprojection testbench build failed"
+	@$(RP_SUBMAKE) -k $(RP_PARALLEL) RP_CASE_BUILD=no $(addprefix case-rp-,$(RP_CASES)) || true
 	@passed=0; failed=0; failures=""; \
 	for name in model_selftest $(RP_CASES); do \
 		if [ $$name = model_selftest ]; then result=$$(cat $(RP_CASE_OUT)/model_selftest.result); \

@@ -13,18 +13,22 @@ DECODER_TB := dv/unit/decoder/tb_decoder_scan.sv dv/unit/decoder/tb_decoder_fetc
 	dv/unit/decoder/tb_decoder.sv
 
 # warnings are reported by make lint, so they do not stop a simulation build
-DECODER_VFLAGS := --binary --timing --assert --x-initial unique --x-assign unique \
+DECODER_VFLAGS := --cc --exe --main --timing --assert --x-initial unique --x-assign unique \
 	--timescale 1ns/1ps -Wno-fatal -O2 --top-module tb_decoder
 
 .PHONY: test-decoder
 .PRECIOUS: $(DECODER_BUILD)/%/Vtb_decoder
 
+# The runs take a few seconds, so the C++ is compiled without optimization, and the compile
+# takes its jobs from the jobserver.
 $(DECODER_BUILD)/ppc%/Vtb_decoder: $(DECODER_SOURCES)
 	@mkdir -p $(@D)
 	$(or $(VERILATOR),verilator) $(DECODER_VFLAGS) -GPPC=$* -GMAX_WIDTH=$(DECODER_MAX_WIDTH) \
-		-GMAX_HEIGHT=$(DECODER_MAX_HEIGHT) -j $(or $(JOBS),4) --Mdir $(@D) -o Vtb_decoder \
+		-GMAX_HEIGHT=$(DECODER_MAX_HEIGHT) --output-groups 2 --Mdir $(@D) -o Vtb_decoder \
 		-f rtl/common/macros.f -f rtl/common/common.f -f rtl/decoder/decoder.f $(DECODER_TB) \
 		> $(@D)/build.log 2>&1 || { tail -n 30 $(@D)/build.log; exit 1; }
+	$(MAKE) --no-print-directory -C $(@D) -f Vtb_decoder.mk OPT_FAST=-O0 >> $(@D)/build.log 2>&1 || \
+		{ tail -n 30 $(@D)/build.log; exit 1; }
 
 $(DECODER_BUILD)/data/pixels.hex: dv/unit/decoder/gen_decoder.py $(wildcard dv/model/*.py)
 	@mkdir -p $(@D)

@@ -10,17 +10,21 @@ PALETTE_SOURCES := rtl/common/common.f rtl/palette/palette.f $(wildcard rtl/comm
 PALETTE_GENERATOR := dv/unit/palette/gen_palette.py $(wildcard dv/model/*.py)
 
 # warnings are reported by make lint, so they do not stop a simulation build
-PALETTE_VFLAGS := --binary --timing --assert --x-initial unique --x-assign unique \
+PALETTE_VFLAGS := --cc --exe --main --timing --assert --x-initial unique --x-assign unique \
 	--timescale 1ns/1ps -Wno-fatal -O2 --top-module tb_palette
 
 .PHONY: test-palette
 .PRECIOUS: $(PALETTE_ROOT)/i%/obj/Vtb_palette
 
+# The runs take a few seconds, so the C++ is compiled without optimization, and the compile
+# takes its jobs from the jobserver.
 $(PALETTE_ROOT)/i%/obj/Vtb_palette: $(PALETTE_SOURCES)
 	@mkdir -p $(PALETTE_ROOT)/i$*
-	$(VERILATOR) $(PALETTE_VFLAGS) -GITERS=$* -j $(or $(JOBS),4) --Mdir $(PALETTE_ROOT)/i$*/obj \
+	$(VERILATOR) $(PALETTE_VFLAGS) -GITERS=$* --output-groups 2 --Mdir $(PALETTE_ROOT)/i$*/obj \
 		-o Vtb_palette -f rtl/common/common.f -f rtl/palette/palette.f dv/unit/palette/tb_palette.sv \
 		> $(PALETTE_ROOT)/i$*/build.log 2>&1 || { tail -n 30 $(PALETTE_ROOT)/i$*/build.log; exit 1; }
+	$(MAKE) --no-print-directory -C $(PALETTE_ROOT)/i$*/obj -f Vtb_palette.mk OPT_FAST=-O0 \
+		>> $(PALETTE_ROOT)/i$*/build.log 2>&1 || { tail -n 30 $(PALETTE_ROOT)/i$*/build.log; exit 1; }
 
 palette-i%: $(PALETTE_GENERATOR)
 	@rm -rf $(PALETTE_ROOT)/i$*/data && mkdir -p $(PALETTE_ROOT)/i$*

@@ -72,13 +72,18 @@ present and prints their versions, and never installs those from apt, whose
 packages are older. The test command is
 
 ```
-make lint elab test formal mutants-ci coverage
+make check
 ```
 
-and `.ci/run` runs exactly these targets after `make python`.
+and `.ci/run` runs it after `make python`. `make check` runs `make lint elab
+test formal mutants-ci coverage` as one make with one jobserver, so the
+targets run side by side and every build, case, proof and planted fault is a
+job of its own. It ends with `N passed, M failed`, the sum of the tallies of
+the parts, where a target that fails without a tally counts as one failure.
 
 | target | what it does |
 |---|---|
+| `make check` | the six targets of CI side by side, with the closing tally |
 | `make lint` | Verible's format check on every RTL file, then Verilator `-Wall` and slang `-Wextra` on `gfbc_top` at the default build |
 | `make elab` | Yosys reads the whole design and fails on a latch, a loop, an undriven or multiply driven net |
 | `make test` | the model's self-test, the palette, arbiter and decoder testbenches, every top-level case in `dv/tests/cases` on six builds, the register header check and the quality measurements, from random initial state with assertions on |
@@ -86,11 +91,22 @@ and `.ci/run` runs exactly these targets after `make python`.
 | `make mutants-ci` | the planted faults of `dv/mutants/mutants.tsv` that run in CI, each against its test |
 | `make case-<name>` | one top-level case |
 | `make coverage` | line, branch and cover-point coverage of the top-level cases |
+| `make selftest` | the model's self-test alone |
 | `make quality` | mean PSNR and palette error over the generated image set |
 | `make synth` | Yosys synthesis of the default build onto IHP SG13G2 and unplaced timing at the slow corner (not run in CI) |
 | `make place` | placement of the `make synth` netlist and its timing at the slow corner (not run in CI) |
 | `make gls` | the `make synth` netlist in Icarus from an unknown state, through two small frames with ready low one clock in eight and a reset in traffic (not run in CI) |
 | `make pnr` | each unit placed and routed alone, checked at the slow and fast corners (not run in CI) |
+
+The top-level cases run once for both `test` and `coverage`. Their
+testbenches are built with Verilator's line, branch and cover-point counters,
+and a passed case leaves its coverage file beside its verdict in
+`build/cases/<name>`. `make coverage` merges these files. It runs again only
+the cases whose verdict is missing or older than the case, the model or the
+binary, and a passed case whose coverage file is missing, so it also works
+without a `make test` before it. A case that failed is not counted and fails
+the target. In `make check`, coverage starts when the cases of `test` have
+ended.
 
 `JOBS` sets the parallel jobs. It defaults to one a core and at most one for
 each 1.5 GB of free memory.
