@@ -47,7 +47,7 @@ files of `doc/`, and the register header is `sw/gfbc_regs.h`.
 ## Configuration
 
 `gfbc_top` has one value parameter, `Cfg` of type `gfbc_pkg::gfbc_cfg_t`.
-The default build is the one shipped. The testbench runs six builds.
+The default build is the one shipped. The testbench runs eight builds.
 
 | field | default | run at the top level |
 |---|---|---|
@@ -55,7 +55,7 @@ The default build is the one shipped. The testbench runs six builds.
 | lloyd_iters | 3 | 1, 2, 3, 4 |
 | max_width | 1920 | 720, 1920, 2560 |
 | max_height | 1200 | 1200, 1600 |
-| write_fifo_depth | 16 (4, 8 or 16) | 16 (4, 8 and 16 in the arbiter testbench) |
+| write_fifo_depth | 16 (4, 8 or 16) | 4, 8, 16 (and all three in the arbiter testbench) |
 
 ## Running the checks
 
@@ -84,16 +84,16 @@ the parts, where a target that fails without a tally counts as one failure.
 | target | what it does |
 |---|---|
 | `make check` | the six targets of CI side by side, with the closing tally |
-| `make lint` | Verible's format check on every RTL file, then Verilator `-Wall` and slang `-Wextra` on `gfbc_top` at the default build |
-| `make elab` | Yosys reads the whole design and fails on a latch, a loop, an undriven or multiply driven net |
-| `make test` | the model's self-test, the palette, arbiter and decoder testbenches, every top-level case in `dv/tests/cases` on six builds, the register header check and the quality measurements, from random initial state with assertions on |
+| `make lint` | Verible's format check on every RTL file, then Verilator `-Wall` and slang `-Wextra` on `gfbc_top` and `gfbc_reproject` at their default builds |
+| `make elab` | Yosys reads each top and fails on a latch, a loop, an undriven or multiply driven net |
+| `make test` | for the codec the model's self-test, the palette, arbiter and decoder testbenches, every top-level case in `dv/tests/cases` on eight builds, the register header check and the quality measurements; for the reprojection engine the model's self-test, every case in `dv/tests/cases/reproject` on four builds, the ring and fetch testbench and the register header check; all from random initial state with assertions on |
 | `make formal` | SymbiYosys proofs of the write FIFO, the arbiter's ordering, drop rule and progress bounds and the decoder's row cache ownership, and the same properties as SVA in Verilator |
-| `make mutants-ci` | the planted faults of `dv/mutants/mutants.tsv` that run in CI, each against its test |
-| `make case-<name>` | one top-level case |
+| `make mutants-ci` | the planted faults of `dv/mutants/mutants.tsv` (codec) and `dv/mutants/reproject.tsv` (reprojection engine) that run in CI, each against its test |
+| `make case-<name>`, `make case-rp-<name>` | one top-level case of the codec or of the reprojection engine |
 | `make coverage` | line, branch and cover-point coverage of the top-level cases |
 | `make selftest` | the model's self-test alone |
 | `make quality` | mean PSNR and palette error over the generated image set |
-| `make synth` | Yosys synthesis of the default build onto IHP SG13G2 and unplaced timing at the slow corner (not run in CI) |
+| `make synth` | Yosys synthesis of the default build onto IHP SG13G2 and unplaced timing at the slow corner, `SYN_TOP=gfbc_reproject` for the reprojection engine (not run in CI) |
 | `make place` | placement of the `make synth` netlist and its timing at the slow corner (not run in CI) |
 | `make gls` | the `make synth` netlist in Icarus from an unknown state, through two small frames with ready low one clock in eight and a reset in traffic (not run in CI) |
 | `make pnr` | each unit placed and routed alone, checked at the slow and fast corners (not run in CI) |
@@ -163,3 +163,58 @@ The 2080x1235 timing at four pixels per clock takes 8.03 ms per frame on the
 | Reset stage in the unit testbenches | A reset stage that powers up at 0 in simulation clears its unit only at the first clock edge, because the simulator sees no falling edge, where silicon clears on the level. The top-level testbench holds every stage output high for the first half nanosecond so that the fall clears the unit. The unit testbenches do not, and start their checks after that edge. |
 | Conditions no case shows | Frame counters wrapping, UNDERRUNS saturating, FIFO depths other than 16 at the top level (the arbiter testbench runs 4, 8 and 16), scan lines longer than 4095 beats and lines of another length inside a frame are not run. `doc/test_plan.rst` lists them under Gaps. |
 | Testbench limits | `gen_case.py` accepts some cases that the testbench cannot run: a reset with a write pending when a frame's only writes are in its last block row and the front porch is one line (the pending check gives up too early), an uncommitted frame after a reset (the scan runs at the reset size past the watchdog), a reset of every port in a frame with the input disabled, and the image kinds `gradient_stops`, `text_aa` and `ui_cards`, which only the quality set uses. |
+
+## Reprojection engine
+
+`gfbc_reproject` is the first companion block, usable alone. It sits on the
+scanout path between a source of panel-timed pixels (the codec's decoder or
+any other) and the TCON, and redraws each frame just before it reaches the
+panel. Every output pixel and colour channel is sampled bilinearly at a
+source position given by a lens mesh (one offset pair a vertex and channel,
+a vertex every 32 pixels, which corrects distortion and lateral chromatic
+aberration) and a 3x3 pose homography that the host writes late. The output
+is the input timing replayed line by line, LineDelay = R + 2 lines and 64
+clocks later, where the reach R is ring lines / 2 - 2.
+
+```
+ video in --> timing: line tracking, GEOMETRY, line descriptors --------------------> replayed syncs ---> video out
+ DE HS VS        |                                                                                        DE HS VS
+ PPC pixels      +--> ring: word assembly, write buffers, 3 planes x 4 row banks (SRAM)                    PPC pixels
+                                    | reads                                                                   ^
+                                    v                                                                         |
+ APB --> control --> transform (vertices, reciprocal) --> coord (interpolation, classes) --> fetch (row slots) --> filter
+            |            ^                                                                      blend, fill, RANGE,
+            +--> mesh: vertex table (SRAM)                                                      WINDOW, LATE
+```
+
+Features:
+
+- Lens offsets per vertex and channel in an SRAM table that reset keeps,
+  written through APB while the engine is disabled.
+- The committed pose applied at the vertices, one vertex and channel a
+  clock, by multiply-adds in carry-save form and a pipelined reciprocal (seed
+  table and two Newton steps, no divider), and interpolated for each pixel.
+- A line ring of three channel planes of four row banks, with a write buffer
+  per channel, window fetches ahead of writes, and a forced write when a
+  buffer is one short of full, so no input word is ever dropped.
+- Four row slots of two words per channel, filled 16 clocks ahead of the
+  filter, a bilinear blend with edge repeat, and the fill colour outside the
+  frame, out of reach (RANGE), outside the window (WINDOW) or late (LATE).
+- Atomic COMMIT of the nine pose coefficients, frame and band commit modes,
+  width and height carried with the frame, status, counters and an
+  interrupt.
+- Output timing that replays each input line, so a 120 Hz timing paced on
+  the 80 MHz clock with lines of 539 and 540 clocks passes unchanged.
+
+The interface, the fixed-point arithmetic and the schedule proofs are in
+[doc/reproject.rst](doc/reproject.rst), the units in
+[doc/reproject_units.rst](doc/reproject_units.rst), and the register header
+is `sw/gfbc_reproject_regs.h`. `gfbc_reproject` has one value parameter,
+`Cfg` of type `gfbc_reproject_pkg::gfbc_reproject_cfg_t`.
+
+| field | default | run at the top level |
+|---|---|---|
+| pixels_per_clk | 4 | 2, 4 |
+| max_width | 1920 | 720, 1920, 2560 |
+| max_height | 1200 | 1200, 1600 |
+| ring_lines | 32 | 16, 32, 64 |
