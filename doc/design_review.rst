@@ -198,3 +198,86 @@ given the requirements and the reset section of the specification alone.
        ``make case-reset_first_access_read`` and
        ``make case-reset_first_access_write`` start a transfer in the first
        clock after every reset of the case.
+
+Reprojection engine
+-------------------
+
+The plan of the reprojection engine was reviewed in the same way before its
+design work, given the requirements and the plan alone. Each case below was
+fixed in the plan before the RTL was written, and the interface
+specification (``doc/reproject.rst``) carries the fix.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - RP-1
+     - A 120 Hz timing on the 80 MHz clock has 539.8 clocks a line, so a
+       source paces it with lines of 539 and 540 clocks. A rule of one
+       constant line total would set GEOMETRY on every such frame and leave
+       its pixels unspecified, even with the engine disabled.
+     - high
+     - The output timing replays each input line. Output line ``n`` starts
+       D clocks after input line ``n + LD`` starts and repeats line ``n``'s
+       own DE and sync pattern, so line totals may vary. DE must be
+       contiguous within a line and VSYNC edges fall at line starts.
+     - ``make case-rp-full_1920_120hz`` (1920x1200 in lines of 539 and 540
+       clocks) and ``make case-rp-full_1920_2080x1235`` (520-clock lines),
+       both at the geometry limits, every pixel and the output timing
+       checked clock by clock, with no status bit set.
+   * - RP-2
+     - Ring 32, ten lines of vertical blanking and a frame at horizontal
+       scale 4, past the limits. Fetches have priority, every bank serves a
+       fetch in every clock, no input word is written and a small write
+       buffer overflows. The next frame, within the limits, shows rows from
+       32 lines earlier with no status bit.
+     - medium
+     - A write takes its bank ahead of the fetches when its write buffer is
+       one short of full. The displaced fetch is late and gives the fill
+       colour and LATE. No input word is ever dropped.
+     - ``make case-rp-scale_limits`` and ``make case-rp-rotate_limits`` run a
+       frame one step past the limits and then a frame within them, which
+       must be exact. ``make test-ring-fetch`` runs horizontal scale 4 against
+       the ring and the fetch alone, sees the forced write in every run,
+       checks that none happens within the limits, and reads every row
+       back afterwards.
+   * - RP-3
+     - Ring 32, 15 lines from input VSYNC to input line 0, width changed from
+       1920 to 1440 between frames. With the size shadowed at output VSYNC,
+       16 lines after the input VSYNC, the input side checks the new frame
+       against the old width and sets GEOMETRY on a correct frame.
+     - medium
+     - The input side takes width and height at input VSYNC, and the values
+       travel with the frame to the output side, which uses them from the
+       frame's output VSYNC.
+     - ``make case-rp-size_change_r32`` and ``make case-rp-size_change_r64``
+       change width and height between frames, with no GEOMETRY and both
+       frames exact.
+   * - RP-4
+     - Frame mode, pose P1 committed at line 900. At line 1195 the host starts
+       writing P2, and the output VSYNC falls after four of the nine writes.
+       The frame would run with a pose nobody made.
+     - medium
+     - COMMIT copies the nine pending coefficients into the committed set in
+       one clock. Frame mode takes the committed set at output VSYNC, and
+       band mode at each vertex row's transform start.
+     - ``make case-rp-commit_vsync`` rewrites the pose across an output VSYNC
+       with COMMIT after it, and the frame uses the earlier committed pose.
+       ``make case-rp-commit_band_before_start``,
+       ``make case-rp-commit_band_at_start`` and
+       ``make case-rp-commit_band_after_start`` place a band-mode COMMIT one
+       clock before, in and after a transform start.
+   * - RP-5
+     - The plan gave 0.125 refill reads a clock per bank. When ``v`` reverses
+       at a 32-pixel cell boundary one bank is refilled twice in 16 clocks,
+       so its load is 0.875, not 0.75.
+     - low
+     - The bank budget is 0.875 of the clocks, and the write buffer depth is
+       derived from it in the specification's schedule proofs.
+     - ``make case-rp-reversal_cell_boundary`` reverses ``v`` at every cell
+       boundary within the limits, exact and with no LATE.

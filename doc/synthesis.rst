@@ -60,16 +60,16 @@ Results
    :header-rows: 1
 
    * - figure
-     - this release
-     - before the reset stages and replicated enables
+     - current RTL
+     - release 1.0
      - measured by
    * - cell instances
+     - 709,904
      - 706,905
-     - 837,907
      - ``make synth``
    * - flip-flops
+     - 49,434
      - 49,235
-     - 51,550
      - ``make synth``
    * - SRAM macros
      - 6 (one 512x64 and one 512x32 for the line buffer, four 256x64 for
@@ -77,75 +77,118 @@ Results
      - 6
      - ``make synth``
    * - cell area before placement
+     - 8.71 mm2
      - 8.69 mm2
-     - 10.07 mm2
      - ``make synth``
    * - placed standard cell and macro area, utilization
+     - 6.59 mm2, 30 %
      - 6.56 mm2, 30 %
-     - not recorded
      - ``make place``
    * - worst setup slack after placement
+     - -1.087 ns
      - -1.568 ns
-     - -1.078 ns
      - ``make place``
    * - total negative setup slack after placement
+     - -23.105 ns
      - -7.591 ns
-     - -56.96 ns
      - ``make place``
    * - failing setup endpoints after placement
-     - 13, all on ``u_predict.chain_q``
-     - 88 (72 on ``u_assembler.hold_q``, 8 on ``u_assembler.lanes_q``, 8
-       reset recovery into ``u_palette.beat_valid_q``)
+     - 35 (14 in the decoder row cache behind ``u_decoder.line_q``, 16 on
+       ``u_arbiter.slot_q`` behind ``mem_rsp_i.ready``, 5 at row cache
+       macro address pins)
+     - 13, all on the predictive chain
      - ``make place``
    * - worst recovery slack after placement
+     - +4.994 ns
      - +3.857 ns
-     - negative, see above
      - ``make place``
-   * - failing removal endpoints after placement
-     - 0
-     - not recorded
+   * - minimum-delay checks failing before clock tree synthesis
+     - 162, 159 of them hold at SRAM pins and 3 at data bits of
+       ``mem_req_o`` (worst -0.034 ns), none a removal check
+     - 27, all hold at SRAM pins
      - ``make place``
    * - reset assertion to the port outputs, worst maximum and minimum
        delay slack
+     - -0.190 ns to the ``mem_req_o`` valid bit and -0.162 ns to its write
+       bit at the maximum delay; every other output met, worst +2.507 ns
+       (``out_vsync_o``) and +1.937 ns (``out_de_o``)
      - +2.237 ns (``irq_o``) and +1.691 ns (``out_hsync_o``)
-     - -1.980 ns and +5.628 ns to ``mem_req_o``
      - ``make place``
 
-The figures of this release were taken on the netlist that ``make synth``
-wrote from the RTL at the start of the release work. Later changes to the RTL
-touch only comments, assertions and the names of constants. Elaborated and
-flattened by Yosys with ``SYNTHESIS`` defined, the changed files give the
-same netlist as the synthesized ones, apart from the name of one internal
-wire. ``make synth`` took 38 minutes, 22 of
-them in ABC, and ``make place`` 90 minutes on six threads of a machine shared
-with simulations, 34 of them in ``repair_design``. The unplaced timing of ``syn/sta.tcl`` (worst setup slack
--28.9 ns with the ``Zero`` wire load) is set by unbuffered high-fanout nets
-and is not a figure of merit.
+The figures were taken on the netlist that ``make synth`` wrote after the
+predictive chain was rebuilt and the reset stages were given the ``keep``
+attribute. The split of the Lloyd and final stages into sub-modules came
+after it. Elaborated, flattened and compared by Yosys with ``SYNTHESIS``
+defined, the split stages are equivalent to the ones synthesized (every
+checkpoint of both proved), so the figures hold for the current RTL. ``make
+synth`` took 23 minutes and ``make place`` 63 minutes on four threads of a
+machine shared with simulations and three unit runs. The unplaced timing of
+``syn/sta.tcl`` (worst setup slack -1.759 ns with the ``Zero`` wire load) is
+set by unbuffered high-fanout nets and is not a figure of merit.
 
-Reset assertion reaches every port output through one input buffer, one
-slew buffer and the port flop's clear arc, with slack at both delays for
-``mem_req_o`` valid and write, PREADY, ``out_de_o``, ``out_hsync_o``,
-``out_vsync_o`` and ``irq_o``. The load-limited paths of the assembler and the
-reset tree no longer fail.
+The predictive chain, one DPCM step a clock with its compare bounds formed a
+clock early, has no failing endpoint after placement. The worst path now runs
+from ``u_decoder.line_q[1]`` through 19 logic cells (5.28 ns) and 9 buffers
+(7.61 ns) to ``u_decoder.u_cache.count_q[10]``: the line counter decides the
+row handover and release, and its wires across the row cache cost more than
+its logic. The arbiter's ``slot_q`` takes ``mem_rsp_i.ready`` with 3.75 ns of
+input delay through 8 logic cells and 5 buffers and fails by 0.707 ns. Both
+need a clock of their own in the RTL, which has not been done.
 
-The 13 failing endpoints are in the residual chain of the predictive mode.
-The worst runs from ``chain_q[778]`` through 19 logic cells (6.49 ns) and 12
-buffers and inverters (6.00 ns) to ``chain_q[2428]``. Its first net drives a
-``sg13g2_buf_1`` loaded with 0.285 pF, whose output slew is 1.79 ns, so the
-path is limited by the wire between the chain's placed registers as well as
-by its depth. ``make place`` stops after ``repair_design``, with global
-placement neither timing nor routability driven, so no timing repair has
-acted on it.
+The netlist holds six reset stage flops, one for each unit but the predictive
+mode. Its result valid drives no logic at the top, because the palette
+engine's valid marks the result, so synthesis removes its valid chain and
+with it the stage, which then has no load. Reset assertion to ``mem_req_o``
+misses the maximum delay by 0.190 ns, where release 1.0 met it by 2.717 ns
+with the stages merged into one. That path has not been analysed further.
 
-The 27 minimum-delay violations at the slow corner, worst -0.362 ns, are all
-hold checks at SRAM data and address pins of the line buffer and the row
-cache under ideal clocks. Hold is repaired after clock tree synthesis, which
-``make place`` does not run. No removal check fails.
+``make gls`` passes on this netlist: 10 writes, 20 reads and 56 scan beats
+bit-exact over two frames, with the control outputs known for 896 clocks
+after reset.
 
-Synthesis merges the seven reset stage flops into one, because they are
-identical and have no ``keep`` attribute. In the placed netlist every unit is
-cleared from ``u_control.u_reset_stage``, and that single tree meets recovery
-with the slack above.
+Reprojection engine
+~~~~~~~~~~~~~~~~~~~
+
+``make synth SYN_TOP=gfbc_reproject`` synthesizes the default build of the
+reprojection engine (four pixels a clock, 1920x1200, ring of 32 lines) from
+``rtl/reproject/reproject_syn.f`` with its own macros and times it with the
+same constraints.
+
+.. list-table:: Reprojection engine, default build, slow corner, 12.5 ns
+   :header-rows: 1
+
+   * - figure
+     - value
+   * - cell instances
+     - 528,277
+   * - flip-flops
+     - 46,540
+   * - SRAM macros
+     - 40 (24 1024x64 for the ring, 7 1024x32 for the vertex table, 9
+       64x64 for the three transformed rows)
+   * - cell area before placement
+     - 14.47 mm2, 7.77 mm2 of it in macros
+   * - worst register-to-register data path, high-fanout nets taken as
+       buffered
+     - 5.29 ns, 14 logic levels (``u_transform.u_reciprocal.recip_o`` to
+       ``u_transform.quotient_q``)
+   * - worst path of the survey
+     - 7.62 ns, a vertex table macro read (7.25 ns access) into its
+       register, slack +4.48 ns
+   * - worst setup slack as synthesized, ``Zero`` wire load
+     - -19.883 ns, set by the unbuffered reset stage nets (up to 2,199
+       loads)
+
+The survey took every net with more than 16 loads as buffered (a flop driving
+one at 0.35 ns clock-to-output, a gate at no delay, every pin at a 0.1 ns
+slew) and timed the 20,000 worst endpoints. The first synthesis of the engine
+had 36- to 38-level paths in the transform, the reciprocal, the coordinates
+and the filter, a 38-level window decision in the fetch and a vertex table
+read that reached the APB port without a register. These are now in
+carry-save form over several clocks, and a MESH_DATA read takes one wait
+state. The tap records of the fetch drive the filter's selects with 514
+loads each and are left to the buffering of placement. Placement and
+routing of the engine have not been run.
 
 Units
 -----
