@@ -205,56 +205,42 @@ script prints one line per unit and fails the unit on any of these:
   routed design with extracted parasitics;
 - a report, a report section or a value that is missing.
 
+Up to three units run side by side (``PNR_LANES``, 1 to 3), the largest
+first, and share the cores, because three runs of 30,000 cells fill the
+memory of a 24 GB machine.
+
 .. list-table:: Modules and the runs that cover them
    :header-rows: 1
 
    * - module
      - run
-     - cells
    * - ``gfbc_block_relay``
      - whole, at its default one-bit data and two copies, because a type
        parameter cannot be set from the flow
-     - 7
-   * - ``gfbc_packer``
+   * - ``gfbc_packer``, ``gfbc_control``, ``gfbc_palette_init``,
+       ``gfbc_centroid_divider``
      - whole
-     - 1,505
-   * - ``gfbc_control``
-     - whole
-     - 1,846
    * - ``gfbc_assembler``, ``gfbc_ram_sp``
      - whole
-     - 6,092
    * - ``gfbc_arbiter``, ``gfbc_fifo``
      - whole
-     - 8,604
-   * - ``gfbc_centroid_divider``
-     - whole
-     - 10,942
    * - ``gfbc_decoder``, ``gfbc_decoder_cache``, ``gfbc_decoder_halfrow``
      - whole
-     - 10,952
-   * - ``gfbc_palette_init``
-     - whole
-     - 11,288
+   * - ``gfbc_predict_channel``
+     - whole, one channel of the DPCM chain with its error sum
+   * - ``gfbc_cluster_update``, ``gfbc_palette_result``
+     - whole, the update of the Lloyd stage and the error sum and reorder
+       of the final stage
    * - ``gfbc_nearest_centroid``
      - ``Points 2 PointGroups 1``, one group of the Lloyd stage at 12-bit
-       coordinates
-     - 31,138
-   * - ``gfbc_nearest_centroid``
-     - ``CoordWidth 8 Points 2 PointGroups 1``, one group of the final
-       assignment
-     - 12,939
-   * - ``gfbc_predict_error``
-     - whole
-     - 31,435
+       coordinates, and ``CoordWidth 8 Points 2 PointGroups 1``, one group
+       of the final assignment; a group keeps the depth of every path
 
-Three modules have no parameter that brings them under the limit and are
-not run. ``gfbc_predict`` (110,042 cells) has no build option, so its
-residual chain is covered by no run. ``gfbc_lloyd_stage`` (203,720 cells)
-and ``gfbc_palette_final`` (99,207 cells) take only the pipeline depth of
-the nearest-centroid search and the divider's steps per clock, so only the
-sub-modules they share with the list above are covered. The nearest-centroid
-search alone is 187,035 cells at its default of eight points in four groups.
+``gfbc_lloyd_stage`` and ``gfbc_palette_final`` hold no logic of their own.
+They connect the search, the update and the divider, and the result and the
+search. ``gfbc_predict`` holds the three channels and the adder of their
+errors, and ``gfbc_palette`` and ``gfbc_top`` the glue between the units.
+These paths have no unit run and are timed by ``make place`` only.
 
 Hold repair
 ~~~~~~~~~~~
@@ -280,47 +266,95 @@ setup slack at the slow corner.
 Results
 ~~~~~~~
 
-The runs below, and the cell counts of the table above, were taken on the RTL
-before the reset stages and the replicated load enables of this release were
-added. They show the hold settings at work, and they are not a layout of the
-shipped RTL.
+The runs below were taken on the current RTL, three at a time on a machine
+shared with simulations, each on two or three cores. The table gives every
+run of the list and what became of it.
 
-.. list-table:: Unit runs at 12.5 ns (make pnr, one unit at a time)
+.. list-table:: Unit runs at 12.5 ns (make pnr)
    :header-rows: 1
 
    * - unit
-     - hold repaired after
      - cells
      - routed, DRC
      - setup slow, fast (ns)
      - hold slow, fast (ns)
-   * - ``gfbc_packer``
-     - clock tree synthesis
-     - 1,505
+     - verdict
+   * - ``gfbc_nearest_centroid`` (``Points 2 PointGroups 1``)
+     - 22,599
+     - -
+     - -
+     - -
+     - stopped in detailed routing after 169 minutes, 9,359 violations
+       left after three iterations
+   * - ``gfbc_predict_channel``
+     - 18,231
+     - -
+     - -
+     - -
+     - still running when this was written
+   * - ``gfbc_nearest_centroid`` (``CoordWidth 8 Points 2 PointGroups 1``)
+     - 10,625
      - yes, 0
-     - 5.635, 7.388
-     - 0.248, 0.152
-   * - ``gfbc_assembler``
-     - clock tree synthesis
-     - 6,092
-     - yes, 0
-     - 2.572, 6.976
-     - 0.022, -0.090
-   * - ``gfbc_assembler``
-     - clock tree synthesis and global routing
-     - 6,092
-     - yes, 0
-     - 2.373, 6.950
-     - 0.500, 0.121
+     - 4.592, 7.418
+     - 0.920, 0.191
+     - pass (151 min)
    * - ``gfbc_palette_init``
-     - clock tree synthesis
-     - 11,288
+     - 9,582
      - yes, 0
-     - 4.105, 6.823
-     - 0.400, 0.166
-
-The packer and the palette initialization have no SRAM macro and meet hold
-with the repair after clock tree synthesis alone. Only the assembler has
-been run with both repairs. The other units of the list were synthesized
-for their cell counts but have not been placed and routed with these
-settings.
+     - 2.150, 5.953
+     - 0.796, 0.204
+     - pass (180 min)
+   * - ``gfbc_cluster_update``
+     - -
+     - -
+     - -
+     - -
+     - not run for lack of time
+   * - ``gfbc_decoder``
+     - 9,164
+     - -
+     - -
+     - -
+     - still running when this was written
+   * - ``gfbc_centroid_divider``
+     - 9,773
+     - -
+     - -
+     - -
+     - still running when this was written
+   * - ``gfbc_arbiter``
+     - -
+     - -
+     - -
+     - -
+     - not run for lack of time
+   * - ``gfbc_assembler``
+     - -
+     - -
+     - -
+     - -
+     - not run for lack of time
+   * - ``gfbc_control``
+     - -
+     - -
+     - -
+     - -
+     - not run for lack of time
+   * - ``gfbc_palette_result``
+     - -
+     - -
+     - -
+     - -
+     - not run for lack of time
+   * - ``gfbc_packer``
+     - -
+     - -
+     - -
+     - -
+     - not run for lack of time
+   * - ``gfbc_block_relay``
+     - -
+     - -
+     - -
+     - -
+     - not run for lack of time
