@@ -46,7 +46,14 @@ export ADDITIONAL_LIBS = $(ADDITIONAL_TYP_LIBS)
 export CORNERS = slow fast
 
 # floorplan and power grid
+# The relay at its default one-bit width has a handful of cells, and a core sized from the
+# utilization is too narrow for the power straps, so it gets the smallest core they fit.
+ifeq ($(GFBC_UNIT),gfbc_block_relay)
+export DIE_AREA = 0 0 160 160
+export CORE_AREA = 20 20 140 140
+else
 export CORE_UTILIZATION = 40
+endif
 export CORE_MARGIN = 20
 export PLACE_DENSITY = 0.60
 export MACRO_PLACE_HALO = 40 40
