@@ -18,12 +18,15 @@ CASE_DIR = os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", 
                         "reproject")
 
 TIMING_FIELDS = ("line_clocks", "hsync", "de_start", "vsync_lines", "back_lines", "front_lines",
-                 "lead_lines", "tail_lines")
+                 "front_clocks", "lead_lines", "tail_lines")
 FRAME_FIELDS = ("width", "height", "image", "enable", "band", "fill", "pose", "mesh", "timing",
-                "break", "program", "expect_steps", "expect_limits")
+                "break", "program", "expect_steps", "expect_limits", "expect_timing")
 CASE_FIELDS = ("name", "build", "seed", "timing", "mesh", "frames", "accesses", "resets",
-               "final_reads", "long", "expect_max_error", "description")
-ACCESS_FIELDS = ("at", "write", "read", "data", "pose", "commit", "exact", "mesh", "comment")
+               "final_reads", "long", "expect_max_error", "description", "same_clock")
+ACCESS_FIELDS = ("at", "write", "read", "data", "pose", "commit", "exact", "mesh", "comment",
+                 "meets_reset")
+TIMING_MINIMUM = {"line_min": model.LINE_CLOCKS_MIN, "front_porch": model.FRONT_PORCH_MIN,
+                  "hblank": model.HBLANK_MIN}
 ANCHOR_BASES = ("clock", "in_frame", "out_frame", "active_line", "transform", "reset", "end")
 BREAKS = ("G1", "G2", "G3", "G4", "G5", "G6", "G7", "G8")
 FINAL_READS = ("STATUS", "OUT_FRAMES", "OUT_LINE", "RANGE_COUNT", "CTRL", "FRAME_SIZE",
@@ -288,9 +291,22 @@ class Timeline:
                 pixels[width:] = self.rng.integers(0, 1 << 24, beats * self.ppc - width)
                 self.beats.append(pixels.reshape(-1, self.ppc))
             self.active_lines.append(actives)
-            for f in range(timing["front_lines"]):
-                self.add(hs, 0, 0, 0, length=model.LINE_CLOCKS_MIN - 1
-                         if rule == "G4" and f == timing["front_lines"] - 1 else None)
+            porch = timing["front_lines"]
+            clocks = timing.get("front_clocks")
+            if clocks is None:
+                clocks = []
+            elif isinstance(clocks, int):
+                clocks = [clocks] * porch
+            if len(clocks) > porch:
+                raise CaseError("frame %d gives %d front_clocks for %d front porch lines"
+                                % (k, len(clocks), porch))
+            for f in range(porch):
+                length = None
+                if f >= porch - len(clocks):
+                    length = int(clocks[f - porch + len(clocks)])
+                if rule == "G4" and f == porch - 1:
+                    length = model.LINE_CLOCKS_MIN - 1
+                self.add(hs, 0, 0, 0, length=length)
         for _ in range(base["tail_lines"]):
             self.add(base["hsync"], 0, 0, 0)
 
@@ -322,6 +338,7 @@ class Bus:
         self.setups = []
         self.completes = []
         self.resets = []
+        self.history = []
 
     @property
     def free(self):
@@ -329,7 +346,7 @@ class Bus:
 
     def complete(self, setup, wait=0):
         for fall, rise in self.resets:
-            if setup + 1 >= fall and setup <= rise:
+            if setup + 1 + wait >= fall and setup <= rise:
                 return rise + 2 + wait
         return setup + 1 + wait
 
@@ -353,6 +370,7 @@ class Bus:
             raise CaseError("%s: the access phase falls in clock %d, after its deadline %d"
                             % (what, setup + 1, deadline))
         index = bisect.bisect_left(self.setups, setup)
+        self.history.append(setup)
         self.setups.insert(index, setup)
         self.completes.insert(index, self.complete(setup, wait))
         self.transfers.insert(index, [setup, write, addr, data])
@@ -386,6 +404,7 @@ class Generator:
         self.pose_rng = np.random.default_rng([seed, 0x706F])
         self.bus = Bus()
         self.resets = []
+        self.placed = []
 
     # anchors
 
@@ -417,24 +436,45 @@ class Generator:
         if len(bases) != 1:
             raise CaseError("%s: an anchor names exactly one of %s" % (what, ", ".join(ANCHOR_BASES)))
         base = bases[0]
-        offset = int(spec.get("offset", 0))
-        line = int(spec.get("line", 0))
-        if base == "clock":
-            clock = int(spec["clock"])
-        elif base == "in_frame":
-            clock = self.timeline.start(self.frame_vsync(int(spec["in_frame"])) + line)
-        elif base == "out_frame":
-            clock = self.timeline.out_start(self.frame_vsync(int(spec["out_frame"])) + line)
-        elif base == "active_line":
-            k, y = spec["active_line"]
-            clock = self.active_out(int(k), int(y))
-        elif base == "transform":
-            k, row = spec["transform"]
-            clock = self.transform_start(int(k), int(row))
-        elif base == "reset":
-            clock = self.resets[int(spec["reset"])][1] + 1
-        else:
-            clock = self.final_clock()
+        try:
+            offset = int(spec.get("offset", 0))
+            line = int(spec.get("line", 0))
+            frames = len(self.case["frames"])
+            if base == "clock":
+                clock = int(spec["clock"])
+            elif base in ("in_frame", "out_frame"):
+                k = int(spec[base])
+                index = self.frame_vsync(k) + line if 0 <= k < frames else -1
+                last = len(self.timeline.lines) - (self.build.line_delay if base == "out_frame"
+                                                   else 0)
+                if not 0 <= index < last or line < 0:
+                    raise CaseError("%s: line %d of frame %s is not in the line stream"
+                                    % (what, line, spec[base]))
+                clock = self.timeline.start(index) if base == "in_frame" else \
+                    self.timeline.out_start(index)
+            elif base == "active_line":
+                k, y = (int(v) for v in spec["active_line"])
+                if not 0 <= k < frames or not 0 <= y < len(self.timeline.active_lines[k]) \
+                        or self.timeline.active_lines[k][y] + self.build.line_delay \
+                        >= len(self.timeline.lines):
+                    raise CaseError("%s: active line %d of frame %d is not drawn" % (what, y, k))
+                clock = self.active_out(k, y)
+            elif base == "transform":
+                k, row = (int(v) for v in spec["transform"])
+                if not 0 <= k < frames or not 0 <= row <= -(-self.sizes[k][1] // model.CELL):
+                    raise CaseError("%s: frame %d has no vertex row %d" % (what, k, row))
+                clock = self.transform_start(k, row)
+            elif base == "reset":
+                index = int(spec["reset"])
+                if not 0 <= index < len(self.resets):
+                    raise CaseError("%s: reset %d is not placed before it" % (what, index))
+                clock = self.resets[index][1] + 1
+            else:
+                clock = self.final_clock()
+        except (KeyError, TypeError, ValueError) as error:
+            if isinstance(error, CaseError):
+                raise
+            raise CaseError("%s: anchor %s does not parse" % (what, json.dumps(spec)))
         return clock + offset
 
     def final_clock(self):
@@ -543,6 +583,8 @@ class Generator:
             if "at" not in spec:
                 raise CaseError("%s has no anchor" % what)
             access = self.anchor(spec["at"], what)
+            mark = len(self.bus.history)
+            self.placed.append((k, spec, access, mark))
             if "pose" in spec:
                 pose = pose_coefficients(spec["pose"])
                 self.pose_writes(access, pose, bool(spec.get("commit", False)), exact, None, what)
@@ -572,6 +614,10 @@ class Generator:
                 rise = fall + clocks
             if fall < 1 or rise <= fall:
                 raise CaseError("%s must fall after clock 0 and rise after it falls" % what)
+            if self.resets and fall <= self.resets[-1][1]:
+                raise CaseError("%s falls in clock %d, not after reset %d rises" % (what, fall, k - 1))
+            if rise + 2 >= self.timeline.end:
+                raise CaseError("%s rises in clock %d, after the last input line" % (what, rise))
             self.resets.append((fall, rise))
         self.bus.resets = self.resets
 
@@ -600,10 +646,74 @@ class Generator:
                 raise CaseError("two transfers meet at clock %d (PADDR %03x); move one" %
                                 (setup, addr))
             previous = complete
+        # The specification fixes the outcome of a vertex table access that meets a reset only
+        # when its setup phase is in reset, where the registers it depends on hold their reset
+        # values.
         for fall, rise in self.resets:
-            for setup, _, addr, _ in self.bus.transfers:
-                if setup + 1 >= fall and setup <= rise and addr & 0xFFC == 0x48:
-                    raise CaseError("a vertex table access meets reset %d" % fall)
+            for (setup, write, addr, _), complete in zip(self.bus.transfers, self.bus.completes):
+                if addr & 0xFFC == 0x48 and setup < fall <= complete:
+                    raise CaseError("the vertex table %s set up in clock %d meets reset %d before "
+                                    "its setup phase, where its outcome is not specified"
+                                    % ("write" if write else "read", setup, fall))
+
+
+def check_timing(k, spec, frame):
+    for name, wanted in spec.items():
+        if name not in ("line_min", "front_porch", "hblank", "vblank"):
+            raise CaseError("frame %d expect_timing has no field %s" % (k, name))
+        if wanted == "min":
+            wanted = model.vblank_min(frame.width) if name == "vblank" else TIMING_MINIMUM[name]
+        if frame.timing.get(name) != wanted:
+            raise CaseError("frame %d has %s %s, the case expects %s"
+                            % (k, name, frame.timing.get(name), wanted))
+
+
+def check_placement(case, generator, result, by_start):
+    """Every access placed against an event lands in that event's clock."""
+    output_starts = {frame.start for frame in result.output_frames}
+    input_starts = {int(start) for epoch in result.epoch_list for start in epoch.frame_starts}
+    for k, spec, clock, _ in generator.placed:
+        anchor = spec["at"]
+        if not spec.get("exact") or not isinstance(anchor, dict):
+            continue
+        base = clock - int(anchor.get("offset", 0))
+        if "transform" in anchor:
+            frame_index, row = (int(v) for v in anchor["transform"])
+            frame = by_start.get(generator.timeline.start(generator.frame_vsync(frame_index)))
+            started = frame.row_starts.get(row) if frame is not None else None
+            if started is None or started[0] != base:
+                raise CaseError("access %d is placed at the transform start of vertex row %d of "
+                                "frame %d in clock %d, where the model starts %s" % (
+                                    k, row, frame_index, base,
+                                    "no row" if started is None else "it in clock %d" % started[0]))
+        if "out_frame" in anchor and int(anchor.get("line", 0)) == 0 and base not in output_starts:
+            raise CaseError("access %d is placed at an output VSYNC in clock %d, where the model "
+                            "has none" % (k, base))
+    by_setup = {transfer.setup: transfer for transfer in result.transfers}
+    for k, spec, clock, mark in generator.placed:
+        if "meets_reset" not in spec:
+            continue
+        index = int(spec["meets_reset"])
+        transfer = by_setup.get(generator.bus.history[mark]) if mark < len(generator.bus.history) \
+            else None
+        if not 0 <= index < len(generator.resets) or transfer is None \
+                or transfer.meets_reset != generator.resets[index] \
+                or not generator.resets[index][0] <= transfer.setup:
+            raise CaseError("access %d does not have its setup phase in reset %d" % (k, index))
+    for pair in case.get("same_clock", []):
+        if not isinstance(pair, list) or len(pair) != 2:
+            raise CaseError("same_clock takes pairs of anchors")
+        clocks = [generator.anchor(anchor, "same_clock") for anchor in pair]
+        if clocks[0] != clocks[1]:
+            raise CaseError("same_clock: %s is clock %d and %s clock %d"
+                            % (json.dumps(pair[0]), clocks[0], json.dumps(pair[1]), clocks[1]))
+        for anchor, clock in zip(pair, clocks):
+            if isinstance(anchor, dict) and int(anchor.get("line", 0)) == 0 \
+                    and "offset" not in anchor:
+                if "out_frame" in anchor and clock not in output_starts:
+                    raise CaseError("same_clock: the model has no output VSYNC in clock %d" % clock)
+                if "in_frame" in anchor and clock not in input_starts:
+                    raise CaseError("same_clock: the model has no input VSYNC in clock %d" % clock)
 
 
 def check_expectations(case, generator, result):
@@ -611,10 +721,15 @@ def check_expectations(case, generator, result):
     for frame in result.output_frames:
         epoch = result.epoch_list[frame.epoch]
         by_start.setdefault(int(epoch.frame_starts[frame.input_frame]), frame)
+    check_placement(case, generator, result, by_start)
     for k, spec in enumerate(case["frames"]):
         frame = by_start.get(generator.timeline.start(generator.frame_vsync(k)))
         if frame is None:
+            if any(name in spec for name in ("expect_limits", "expect_steps", "expect_timing")):
+                raise CaseError("frame %d has expect fields but is never drawn" % k)
             continue
+        if "expect_timing" in spec:
+            check_timing(k, spec["expect_timing"], frame)
         rule = spec.get("break")
         if rule and rule not in frame.geometry:
             raise CaseError("frame %d breaks %s but the model finds %s" %
@@ -669,6 +784,7 @@ def write_case(case, outdir):
                 ["%d %d %d %d %d %d %d" % record for record in result.records])
     write_lines(os.path.join(outdir, "video_out.hex"), beat_lines(result.out_beats, ppc))
     write_lines(os.path.join(outdir, "irq.txt"), ["%d %s" % run for run in result.irq])
+    write_lines(os.path.join(outdir, "limits.txt"), ["%d %d" % span for span in result.limit_spans])
     args = ["+case=%s" % case["name"], "+build=%s" % build.name, "+seed=%d" % int(case["seed"]),
             "+ppc=%d" % ppc, "+max_width=%d" % build.max_width,
             "+max_height=%d" % build.max_height, "+ring_lines=%d" % build.ring_lines,
@@ -677,7 +793,7 @@ def write_case(case, outdir):
             "+resets=%d" % len(stimulus.resets)]
     write_lines(os.path.join(outdir, "args.txt"), args)
     expect = ["+out_records=%d" % len(result.records), "+out_beats=%d" % len(result.out_beats),
-              "+irq_records=%d" % len(result.irq)]
+              "+irq_records=%d" % len(result.irq), "+limit_records=%d" % len(result.limit_spans)]
     write_lines(os.path.join(outdir, "expect.txt"), expect)
     return generator, stimulus, result
 
@@ -732,6 +848,10 @@ def main():
         print("\n".join(summary(case, stimulus, result)))
     except (CaseError, model.ModelError) as error:
         print("%s: refused: %s" % (path, error), file=sys.stderr)
+        return 2
+    except (KeyError, IndexError, TypeError, ValueError) as error:
+        print("%s: refused: a field does not parse (%s: %s)" % (path, type(error).__name__, error),
+              file=sys.stderr)
         return 2
     return 0
 

@@ -296,6 +296,8 @@ class Transfer:
     mask: int = 0
     accepted: bool = True
     status_read: bool = False
+    decide: int = 0
+    meets_reset: tuple = None
 
 
 @dataclass
@@ -322,6 +324,7 @@ class OutputFrame:
     window_pixels: int = 0
     error: float = 0.0
     steps: tuple = (0, 0, 0, 0)
+    timing: dict = field(default_factory=dict)
 
 
 class Epoch:
@@ -377,6 +380,11 @@ class Model:
             if start <= last or start + length > clocks:
                 raise ModelError("input line at clock %d overlaps or runs past the end" % start)
             last = start + length - 1
+            # the testbench drives a record only within its own clocks
+            if length < 1 or hs < 0 or not 0 <= vs_at <= length or not 0 <= ds <= de_end <= length \
+                    or (gap_de > gap_ds and not ds < gap_ds < gap_de < de_end):
+                raise ModelError("input line at clock %d has a sync or DE outside its %d clocks"
+                                 % (start, length))
             hsync[start:start + min(hs, length)] = 1
             vsync[start:start + vs_at] = vs
             vsync[start + vs_at:start + length] = 1 - vs
@@ -475,9 +483,14 @@ class Model:
             # a MESH_DATA read, accepted or refused, takes one wait state
             wait = 1 if not transfer.write and self.offset(transfer) == REGISTERS["MESH_DATA"] else 0
             transfer.complete = transfer.setup + 1 + wait
+            transfer.decide = transfer.setup
             for fall, rise in self.stim.resets:
-                if transfer.setup + 1 >= fall and transfer.setup <= rise:
+                if transfer.setup + 1 + wait >= fall and transfer.setup <= rise:
                     transfer.complete = rise + 2 + wait
+                    transfer.meets_reset = (fall, rise)
+                    # the registers the access depends on hold their reset values from the
+                    # fall to the first clock after the reset
+                    transfer.decide = max(transfer.setup, fall)
             previous = transfer.complete
 
     def run(self):
@@ -501,7 +514,7 @@ class Model:
             if transfer.complete >= self.stim.clocks:
                 raise ModelError("transfer with setup in clock %d completes after the end"
                                  % transfer.setup)
-            push(transfer.setup, 0, "decide", index)
+            push(transfer.decide, 0, "decide", index)
             push(transfer.complete, 0 if not transfer.write else 1,
                  "write" if transfer.write else "read", index)
         self.output_frames = []
@@ -717,6 +730,7 @@ class Model:
                 if later < count and epoch.length_known[later] \
                         and epoch.lengths[later] + gap < HBLANK_MIN:
                     rules.add("G6")
+        self.frame_timing(frame, epoch, own)
         members = own[epoch.active[own]]
         beats = -(-frame.width // self.ppc)
         # a frame cut short by a reset is judged on the lines it has
@@ -734,6 +748,30 @@ class Model:
                 if lead < vblank_min(frame.width):
                     rules.add("G8")
         return tuple(sorted(rules))
+
+    def frame_timing(self, frame, epoch, own):
+        """Shortest line, front porch, horizontal and vertical blanking of an input frame."""
+        delay = self.build.line_delay
+        count = len(epoch.starts)
+        known = [n for n in own.tolist() if epoch.length_known[n]]
+        timing = {"line_min": min((int(epoch.lengths[n]) for n in known), default=None)}
+        porch, blank = [], []
+        for n in known:
+            finish = int(epoch.de[n]) if epoch.active[n] else int(epoch.hs[n])
+            lengths = [int(epoch.lengths[n])]
+            if n + delay < count and epoch.length_known[n + delay]:
+                lengths.append(int(epoch.lengths[n + delay]))
+            porch.extend(length - finish for length in lengths)
+            if epoch.active[n] and n + 1 < count and epoch.active[n + 1]:
+                blank.extend(length - int(epoch.de[n]) + int(epoch.ds[n + 1]) for length in lengths)
+        timing["front_porch"] = min(porch, default=None)
+        timing["hblank"] = min(blank, default=None)
+        active = own[epoch.active[own]]
+        timing["vblank"] = None
+        if len(active) and int(active[0]) < epoch.outputs:
+            timing["vblank"] = int(epoch.out_start[active[0]]) + int(epoch.ds[active[0]]) \
+                - frame.start
+        frame.timing = timing
 
     def source_image(self, frame, epoch):
         members = np.flatnonzero((epoch.line_frame == frame.input_frame) & epoch.active)
@@ -1037,8 +1075,27 @@ class Model:
         if clock < self.stim.clocks:
             records.append((clock, self.stim.clocks, 0, 0, 0, 0, 0))
         self.records = records
+        self.limit_spans = self.strict_spans()
         self.out_beats = np.concatenate(beats) if beats else np.zeros((0, self.ppc),
                                                                        dtype=np.int64)
+
+    def strict_spans(self):
+        """Clocks from V to the next V of every output frame that keeps the timing rules and the
+        geometry limits, and is followed by an input frame that keeps the rules as well.
+
+        A forced write is charged to the output frame being drawn, because the reads of its
+        lines are the only traffic that can hold a write back."""
+        spans = []
+        frames = self.output_frames
+        for index, frame in enumerate(frames):
+            following = frames[index + 1] if index + 1 < len(frames) \
+                and frames[index + 1].epoch == frame.epoch else None
+            if not frame.exact or (following is not None and following.geometry):
+                continue
+            end = min(frame.end, self.stim.clocks)
+            if end > frame.start:
+                spans.append((frame.start, end))
+        return spans
 
 
 def cell_any(flag, lines, count):

@@ -28,6 +28,11 @@ module tb_reproject
     string  value;
   } irq_level_t;
 
+  typedef struct {
+    longint start;
+    longint stop;
+  } span_t;
+
   // clock and absolute clock count, t from edge t to edge t + 1
   logic   clk = 1'b0;
   longint clock = -longint'(ResetEdges) - 1;
@@ -106,6 +111,10 @@ module tb_reproject
   irq_level_t      irq_levels      [$];
   int              irq_index = -1;
   longint unsigned irq_checked = 0;
+  span_t           strict_spans    [$];
+  int              span_index = 0;
+  longint unsigned forced_clocks = 0;
+  longint unsigned strict_clocks = 0;
 
   function automatic longint plusarg_count(string name);
     longint value;
@@ -175,6 +184,28 @@ module tb_reproject
     $fclose(fd);
   endfunction
 
+  function automatic void load_limits(longint unsigned count);
+    int fd;
+    span_t span;
+    longint last_stop;
+    fd = open_file("limits.txt");
+    last_stop = -1;
+    while ($fscanf(
+        fd, "%d %d\n", span.start, span.stop
+    ) == 2) begin
+      if (span.start < last_stop || span.stop <= span.start)
+        fail(-1, $sformatf("limits.txt: span %0d to %0d out of order", span.start, span.stop));
+      strict_spans.push_back(span);
+      last_stop = span.stop;
+    end
+    if (!$feof(fd))
+      fail(-1, $sformatf("limits.txt: record %0d does not parse", strict_spans.size() + 1));
+    if (longint'(strict_spans.size()) != count)
+      fail(-1, $sformatf(
+           "limits.txt has %0d spans, expect.txt says %0d", strict_spans.size(), count));
+    $fclose(fd);
+  endfunction
+
   initial begin
     if (!$value$plusargs("case=%s", case_name)) case_name = "unnamed";
     if (!$value$plusargs("case_dir=%s", case_dir)) case_dir = ".";
@@ -183,6 +214,7 @@ module tb_reproject
     if (!$value$plusargs("watchdog=%d", watchdog)) watchdog = clocks + 1000;
     load_resets(plusarg_count("resets"));
     load_irq(plusarg_count("irq_records"));
+    load_limits(plusarg_count("limit_records"));
     u_video.load(plusarg_count("in_lines"), plusarg_count("in_beats"));
     u_apb.load(plusarg_count("transfers"));
     u_output.load(clocks, plusarg_count("out_records"), plusarg_count("out_beats"));
@@ -253,6 +285,27 @@ module tb_reproject
     end
   end
 
+  // forced ring writes
+  // Within the geometry limits the ring never has to force a write ahead of a read. The model
+  // gives the clocks of the output frames that keep the limits and the timing rules, and a write
+  // forced in one of them is charged to that frame.
+  always @(negedge clk) begin
+    if (loaded && clock >= 0 && clock < clocks && rst_n) begin
+      while (span_index < strict_spans.size() && strict_spans[span_index].stop <= clock)
+        span_index++;
+      if (u_dut.u_ring.forced_o != '0) forced_clocks++;
+      if (span_index < strict_spans.size() && strict_spans[span_index].start <= clock) begin
+        strict_clocks++;
+        if (u_dut.u_ring.forced_o != '0)
+          error(clock, $sformatf(
+                "ring write forced (%h) in the output frame from clock %0d, which keeps the limits",
+                u_dut.u_ring.forced_o,
+                strict_spans[span_index].start
+                ));
+      end
+    end
+  end
+
   // port rules
   // Sampled mid-clock, because every input moves 1 ns after the edge and an output of clock t
   // is steady from there to edge t + 1.
@@ -282,6 +335,8 @@ module tb_reproject
                u_output.lines_checked, u_output.pixels_checked, u_output.pixels_skipped);
       $display("%0d apb transfers, %0d reads checked, irq_o checked in %0d clocks",
                u_apb.transfers_done, u_apb.reads_checked, irq_checked);
+      $display("%0d clocks with a forced ring write, %0d clocks within the limits watched",
+               forced_clocks, strict_clocks);
       if (errors != 0) verdict(0, $sformatf("%0d mismatches, first at %s", errors, first_error));
       else verdict(1);
       if (errors != 0) $fatal(1, "run failed");
