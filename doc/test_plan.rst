@@ -929,11 +929,23 @@ end of the run.
    * - ports in reset
      - every output low and PREADY low while ``rst_ni`` is low, and no unknown
        output bit after reset
+   * - forced ring writes
+     - ``forced_o`` of the line ring is low in every clock of an output frame
+       that keeps the timing rules and the geometry limits and is followed by
+       an input frame that keeps the rules, from its ``V`` to the next ``V``
    * - assertions
      - the concurrent assertions of every unit, on in every build
    * - files
      - every stimulus and expected file read to its end, with the record
        counts of ``args.txt`` and ``expect.txt``
+
+A forced write is charged to the output frame being drawn, because within the
+timing rules the reads of that frame's lines are the only traffic that can hold
+a write back. The write buffer drains in the vertical blanking, so a frame
+outside the limits does not carry forced writes into the next one. The model
+writes these spans into ``limits.txt``, and the testbench reads ``forced_o``
+through the hierarchy (``u_dut.u_ring``), the only signal it takes from inside
+the design.
 
 Every flop and memory of the design starts from a random value drawn from the
 case seed (``--x-initial unique`` and ``+verilator+rand+reset+2``), and
@@ -1107,6 +1119,50 @@ none.
      - COMMIT in the clock of the output VSYNC in frame and band mode, and
        pose writes across it
      - ``case-rp-commit_vsync``
+   * - ``commit_band_row1``
+     -
+     - COMMIT in, one clock before and one clock after the transform start
+       of vertex row 1 (``V + 1 + 3 C``), band mode at 320x96
+     - ``case-rp-commit_band_row1``
+   * - ``ctrl_write_vsync``
+     -
+     - CTRL written in clock ``V`` of three frames (enable, band, disable),
+       each taken at the next ``V``, with STATUS.ACTIVE read after each
+     - ``case-rp-ctrl_write_vsync``
+   * - ``fill_write_vsync``
+     -
+     - FILL written in clock ``V`` of two frames, each taken at the next
+       ``V``
+     - ``case-rp-fill_write_vsync``
+   * - ``vsync_in_out_same_clock``
+     -
+     - the input VSYNC of frame 2 in the clock of the output VSYNC of frame
+       1, made by a 17-line frame whose last line has 64 clocks, with STATUS,
+       OUT_FRAMES and FRAME_SIZE read around it and ``irq_o`` on both bits
+     - ``case-rp-vsync_in_out_same_clock``
+   * - ``mesh_read_reset``
+     -
+     - a MESH_DATA read with its setup phase in the clock in which
+       ``rst_ni`` falls, two clocks later and in the clock in which it rises,
+       completing in ``RISE + 3`` from entry 0, with MESH_ADDR and the next
+       entry read after it
+     - ``case-rp-mesh_read_reset``
+   * - ``line_clocks_min``
+     -
+     - blank lines of 64 clocks (``LineClocksMin``) in the front porch, the
+       first of them replayed right after the last active output line,
+       enabled frames in frame and band mode
+     - ``case-rp-line_clocks_min``
+   * - ``front_porch_min``
+     -
+     - a front porch of exactly 2 clocks (``FrontPorchMin``) on every active
+       line as received and as replayed, 122-clock lines
+     - ``case-rp-front_porch_min``
+   * - ``vblank_min``
+     -
+     - the first DE clock of active line 0 exactly ``6 C + 80`` clocks after
+       ``V`` (146 at width 320 and 152 at 352), frame and band mode
+     - ``case-rp-vblank_min``
    * - ``commit_band_before_start``
      -
      - COMMIT one clock before the transform start of vertex rows 2 and 3,
@@ -1184,6 +1240,20 @@ none.
 Every geometry case runs a frame within the limits, the broken frame and
 another frame within the limits, and reads and clears STATUS.GEOMETRY.
 
+A case places an access at the clock of an event with ``"exact": true``, and
+the generator refuses the case when the access cannot fall in that clock or
+when the model does not find the event there (a transform start, an output
+VSYNC). A case also states what it needs of its timing (``expect_timing``:
+shortest line, front porch, horizontal and vertical blanking), which clocks
+must coincide (``same_clock``) and which access must have its setup phase in a
+reset (``meets_reset``), and it is refused when the model measures otherwise.
+The model self-test runs one case of each kind that the testbench cannot run
+(unknown or malformed fields, a rule broken that the case does not name, DE
+outside its line, anchors outside the stream, accesses that meet on the bus,
+overlapping resets, a vertex table access open at the fall of reset, wrong
+expectations) and requires that the generator refuses each with one line and
+exit code 2.
+
 Ring and fetch testbench
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -1191,8 +1261,11 @@ Ring and fetch testbench
 the window words, the tap records, WINDOW, LATE and the forced write against
 a reference of its own, written from the interface specification and the
 units document. ``make test-ring-fetch`` builds it at PPC 4 and 2 with rings
-of 32 and 16 lines (``max_width`` 720) and runs each build on seeds 1 and 2
-with random initial state. Frames within the geometry limits alternate with
+of 32 and 16 lines (``max_width`` 720), and at PPC 4 with a ring of 64 lines
+and ``max_width`` 2560, where frames of 1920 pixels are added, and runs each
+build on seeds 1 and 2 with random initial state. Every line is as short as
+the timing rules allow, with a front porch of 2 clocks, blank lines of 64
+clocks and a DE start that moves between 30 and 38 clocks from line to line. Frames within the geometry limits alternate with
 frames at scales of 4 and 8, backward and steep mappings, rows out of reach,
 invalid cells and a reset in mid-line. Within the limits the testbench
 requires that no write is forced and that a model of each write buffer never
@@ -1252,24 +1325,18 @@ Gaps
        geometry limits is compared, and LATE in STATUS is left open there
      - a model of the bank arbitration, or a rule in the specification that
        bounds the lines that may set LATE
-   * - a forced write within the limits is found only by the ring and fetch
-       testbench, because the ring cannot judge the limits and has no
-       assertion for it
-     - a monitor of the forced writes in ``tb_reproject`` during frames that
-       the model marks within the limits, at widths up to 2560
-   * - the ring and fetch testbench runs frames of at most 352 pixels and
-       rings of 16 and 32 lines only, without 64-clock blank lines and with a
-       fixed DE start
-     - builds at ring 64 and ``max_width`` 2560 with a frame of 1920 pixels,
-       64-clock blank lines and a DE start that moves
-   * - no case runs at the shortest line (64 clocks), the shortest front
-       porch (2 clocks) or the shortest vertical blanking (``6 C + 80``)
-     - a case at each minimum within the limits, as ``geometry_g8`` does for
-       the horizontal blanking
-   * - CTRL or FILL written in clock ``V``, an input and an output VSYNC in
-       one clock (which needs a 64-clock line), COMMIT at the start of vertex
-       row 1 and a MESH_DATA read that meets a reset
-     - accesses placed exactly at those clocks
+   * - the shortest vertical blanking runs at widths 320 and 352 only. With
+       one VSYNC line, no back porch and lines of one length, ``6 C + 80``
+       is shorter than a line that holds an active line from about width 400
+     - a timing field for the length of the VSYNC lines, with the front porch
+       of the frame before longer than LD lines so that no active line is
+       replayed in a short line
+   * - a vertex table access whose setup phase is before the fall of
+       ``rst_ni`` and whose access phase meets the reset is refused by the
+       generator, because the specification fixes its completion clock but
+       not whether it uses MESH_ADDR and the enables of its setup phase or
+       their reset values
+     - a rule in the specification (APB in reset), then a case
    * - line offsets of 8191 and more, and RANGE_COUNT at 0xFFFFFFFF
      - a G4 break with one line longer than 8191 clocks. The count needs
        about 10^9 clocks and is not reachable in simulation time

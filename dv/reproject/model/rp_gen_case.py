@@ -133,11 +133,18 @@ def mesh_offsets(spec, build, rng):
         du = 16 * au * scale * np.sin(2 * math.pi * (xs + ys * 0.25) / lu + phase)
         dv = 16 * av * scale * np.sin(2 * math.pi * (xs + ys * 0.5) / lv + phase)
     elif kind == "zigzag":
-        # v alternates between +A and -A from one vertex column to the next
-        amplitude = np.array(spec.get("v", [1.0, 1.0, 1.0]))[None, None, :]
-        du = np.zeros(shape)
-        dv = 16 * amplitude * np.where(np.arange(columns) % 2 == 0, 1.0, -1.0)[None, :, None] \
-            * np.ones(shape)
+        # u and v alternate between +A and -A from one vertex column to the next
+        sign = np.where(np.arange(columns) % 2 == 0, 1.0, -1.0)[None, :, None] * np.ones(shape)
+        du = 16 * np.array(spec.get("u", [0.0, 0.0, 0.0]))[None, None, :] * sign
+        dv = 16 * np.array(spec.get("v", [1.0, 1.0, 1.0]))[None, None, :] * sign
+    elif kind == "sawtooth":
+        # u runs at scale times the column and wraps inside the frame, so every cell but the
+        # wrapping one reads source words at the full rate
+        scale = float(spec.get("scale", 4.0))
+        wrap = float(spec.get("wrap", 320))
+        shift = np.array(spec.get("shift", [0.0, 0.0, 0.0]))[None, None, :]
+        du = 16 * (np.mod(scale * xs + shift, wrap) - xs) * np.ones(shape)
+        dv = np.zeros(shape)
     elif kind == "radial":
         # barrel distortion about the frame centre, k per channel, in pixels at the corner
         cx, cy = spec.get("center", [build.max_width / 2, build.max_height / 2])
@@ -652,8 +659,8 @@ class Generator:
         for fall, rise in self.resets:
             for (setup, write, addr, _), complete in zip(self.bus.transfers, self.bus.completes):
                 if addr & 0xFFC == 0x48 and setup < fall <= complete:
-                    raise CaseError("the vertex table %s set up in clock %d meets reset %d before "
-                                    "its setup phase, where its outcome is not specified"
+                    raise CaseError("the vertex table %s set up in clock %d is still open when "
+                                    "reset falls in clock %d, where its outcome is not specified"
                                     % ("write" if write else "read", setup, fall))
 
 
@@ -821,13 +828,13 @@ def case_paths():
                   if name.endswith(".json"))
 
 
-def main():
+def main(argv=None):
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("case", nargs="?", help="case description (JSON)")
     parser.add_argument("outdir", nargs="?", help="output folder")
     parser.add_argument("--list", action="store_true", help="print every case and its build")
     parser.add_argument("--all", metavar="ROOT", help="expand every case into ROOT/<case>")
-    options = parser.parse_args()
+    options = parser.parse_args(argv)
     path = options.case
     try:
         if options.list:

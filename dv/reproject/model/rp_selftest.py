@@ -1,8 +1,14 @@
 #!/usr/bin/env python3
 """Checks of the reprojection model against values worked out by hand."""
 
+import contextlib
+import io
+import json
 import os
+import shutil
+import subprocess
 import sys
+import tempfile
 import time
 
 import numpy as np
@@ -308,6 +314,97 @@ def test_cases():
                                     time.time() - start))
 
 
+def refusal_cases():
+    """Cases the testbench cannot run, one for each kind of field the generator takes."""
+    frame = {"width": 320, "height": 40}
+    enabled = {"width": 320, "height": 40, "enable": 1, "pose": {"translate": [1, 0]}}
+    mesh = {"kind": "zero"}
+    base = {"frames": [frame, frame]}
+
+    def variant(**fields):
+        case = json.loads(json.dumps(base))
+        case.update(fields)
+        return case
+
+    def access(**fields):
+        return variant(accesses=[fields])
+
+    return [
+        ("unknown case field", variant(colour=1)),
+        ("unknown build", variant(build="ppc8_r32_w1920")),
+        ("no frames", variant(frames=[])),
+        ("unknown frame field", variant(frames=[dict(frame, depth=3)])),
+        ("unknown timing field", variant(timing={"porch": 2})),
+        ("unknown break", variant(frames=[frame, dict(frame, **{"break": "G12"})])),
+        ("break not named", variant(timing={"hsync": 8, "de_start": 4})),
+        ("DE past the line end", variant(timing={"line_clocks": 100})),
+        ("front_clocks past the porch", variant(frames=[dict(frame, timing={"front_clocks":
+                                                                            [64, 64, 64]})])),
+        ("width not a number", variant(frames=[dict(frame, width="wide")])),
+        ("unknown image", variant(frames=[dict(frame, image={"kind": "stripes"})])),
+        ("unknown mesh", variant(mesh={"kind": "twisted"}, frames=[enabled])),
+        ("pose past 20 bits", variant(mesh=mesh, frames=[dict(enabled, pose={"scale": [3, 1]})])),
+        ("vertex table never written", variant(frames=[enabled])),
+        ("vertex table after an enabled frame",
+         variant(mesh=mesh, frames=[enabled, dict(frame, mesh=mesh)])),
+        ("access without anchor", access(read="ID")),
+        ("anchor with two bases", access(at={"clock": 5, "end": True}, read="ID")),
+        ("anchor not an object", access(at="soon", read="ID")),
+        ("anchor past the frames", access(at={"in_frame": 4}, read="ID")),
+        ("anchor past the lines", access(at={"out_frame": 1, "line": 900}, read="ID")),
+        ("active line past the height", access(at={"active_line": [0, 40]}, read="ID")),
+        ("vertex row past the frame", variant(mesh=mesh, frames=[enabled], accesses=[
+            {"at": {"transform": [0, 3]}, "commit": 1}])),
+        ("transform start of a disabled frame",
+         access(at={"transform": [0, 1]}, commit=1, exact=True)),
+        ("unknown register", access(at=300, read="SPEED")),
+        ("access of no kind", access(at=300, data=1)),
+        ("two exact accesses in one clock", variant(accesses=[
+            {"at": 300, "read": "ID", "exact": True}, {"at": 300, "read": "CTRL", "exact": True}])),
+        ("reset before clock 1", variant(resets=[{"fall": 0, "clocks": 3}])),
+        ("overlapping resets", variant(resets=[{"fall": 400, "clocks": 5},
+                                               {"fall": 403, "clocks": 5}])),
+        ("reset after the input", variant(resets=[{"fall": 10 ** 6}])),
+        ("vertex table read across the fall of reset", variant(
+            resets=[{"fall": 400, "clocks": 4}],
+            accesses=[{"at": 399, "read": "MESH_DATA", "exact": True}])),
+        ("meets_reset without a reset", access(at=300, read="MESH_DATA", meets_reset=0)),
+        ("meets_reset outside the reset", variant(
+            resets=[{"fall": 400, "clocks": 4}],
+            accesses=[{"at": 300, "read": "MESH_DATA", "meets_reset": 0}])),
+        ("same_clock apart", variant(same_clock=[[{"in_frame": 1}, {"out_frame": 0}]])),
+        ("expect_limits wrong", variant(frames=[dict(frame, expect_limits=0)])),
+        ("expect_steps wrong", variant(mesh=mesh, frames=[dict(enabled,
+                                                               expect_steps=[0, 0, 0, 0])])),
+        ("expect_timing wrong", variant(frames=[dict(frame, expect_timing={"vblank": "min"})])),
+        ("expect_timing unknown", variant(frames=[dict(frame, expect_timing={"porch": 2})])),
+    ]
+
+
+def test_refusals():
+    directory = tempfile.mkdtemp(prefix="rp_refusal_")
+    path = os.path.join(directory, "case.json")
+    for name, case in refusal_cases():
+        with open(path, "w") as handle:
+            json.dump(case, handle)
+        error = io.StringIO()
+        with contextlib.redirect_stderr(error), contextlib.redirect_stdout(io.StringIO()):
+            try:
+                code = gen.main([path, os.path.join(directory, "out")])
+            except SystemExit as stop:
+                code = stop.code
+        lines = error.getvalue().splitlines()
+        check("refused: %s" % name, code == 2 and len(lines) == 1 and "refused" in lines[0],
+              "exit %s, %r" % (code, lines[:2]))
+    with open(path, "w") as handle:
+        handle.write("{\"frames\": [")
+    command = subprocess.run([sys.executable, gen.__file__, path, os.path.join(directory, "out")],
+                             capture_output=True, text=True)
+    check("refused from the command line", command.returncode == 2
+          and len(command.stderr.splitlines()) == 1, command.stderr)
+    shutil.rmtree(directory)
+
+
 def main():
     test_identity()
     test_translation()
@@ -319,6 +416,7 @@ def main():
     test_replay()
     test_registers()
     test_cases()
+    test_refusals()
     print("%d passed, %d failed" % (results["passed"], results["failed"]))
     return 1 if results["failed"] else 0
 

@@ -2,7 +2,7 @@
 
 RING_FETCH_MAKEFILE := $(lastword $(MAKEFILE_LIST))
 RING_FETCH_BUILD := $(or $(BUILD),build)/reproject/unit/ring_fetch
-RING_FETCH_CONFIGS := ppc4_r32 ppc4_r16 ppc2_r32 ppc2_r16
+RING_FETCH_CONFIGS := ppc4_r32 ppc4_r16 ppc2_r32 ppc2_r16 ppc4_r64_w2560
 RING_FETCH_SEEDS := 1 2
 RING_FETCH_TIMEOUT ?= 120
 RING_FETCH_TB := dv/reproject/unit/tb_ring_fetch_pkg.sv dv/reproject/unit/tb_ring_fetch.sv
@@ -15,6 +15,7 @@ RING_FETCH_PARAMS_ppc4_r32 := -GPPC=4 -GRING_LINES=32
 RING_FETCH_PARAMS_ppc4_r16 := -GPPC=4 -GRING_LINES=16
 RING_FETCH_PARAMS_ppc2_r32 := -GPPC=2 -GRING_LINES=32
 RING_FETCH_PARAMS_ppc2_r16 := -GPPC=2 -GRING_LINES=16
+RING_FETCH_PARAMS_ppc4_r64_w2560 := -GPPC=4 -GRING_LINES=64 -GMAX_WIDTH=2560 -GMAX_HEIGHT=1600
 
 .PHONY: test-ring-fetch
 .PRECIOUS: $(RING_FETCH_BUILD)/%/Vtb_ring_fetch

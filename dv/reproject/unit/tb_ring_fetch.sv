@@ -19,11 +19,15 @@ module tb_ring_fetch
   localparam int LineDelay = int'(line_delay(Cfg));
   localparam int Ppc = int'(PPC);
 
-  // input line layout, with the horizontal blanking at its minimum for the widest frame
+  // Input line layout. DE starts 30 to 38 clocks into an active line, moving from line to line,
+  // and every line is as short as the timing rules allow for itself and for the line replayed
+  // in it LD lines earlier: a front porch of 2, a horizontal blanking of 32 where the next DE
+  // starts at 30, and 64 clocks for a blank line.
   localparam int DeStart = 30;
+  localparam int DeStartSpread = 9;
   localparam int FrontPorch = 2;
-  localparam int WidestFrame = 352;
-  localparam int LineClocks = DeStart + (WidestFrame + Ppc - 1) / Ppc + FrontPorch;
+  localparam int LineClocksMinimum = 64;
+  localparam int WideFrame = 1920;
 
   // From the start of input line n + LD as the units see it (one clock after the pins) to the
   // line setup and the first group of output line n, less the first DE offset: O(n) - 41 and
@@ -38,6 +42,8 @@ module tb_ring_fetch
 
   typedef struct {
     longint start;
+    int     length;
+    int     de_start;
     bit     active;
     int     frame;
     int     y;
@@ -196,6 +202,8 @@ module tb_ring_fetch
   int unsigned buffer_peak_limits = 0;
   int unsigned top_moves = 0;
   int unsigned word_moves = 0;
+  int unsigned short_lines = 0;
+  int unsigned shortest_line = 0;
 
   function automatic void fail(string message);
     errors++;
@@ -203,17 +211,37 @@ module tb_ring_fetch
   endfunction
 
   // line stream
+  function automatic int line_de_start(int index);
+    return DeStart + (index * 5) % DeStartSpread;
+  endfunction
+
+  function automatic int line_de_end(line_t line);
+    return line.de_start + frames[line.frame].beats;
+  endfunction
+
   function automatic void add_line(bit active, int frame, int y);
     line_t line;
+    int index;
+    int replayed;
+    index = lines.size();
     line.start = build_clock;
     line.active = active;
     line.frame = frame;
     line.y = y;
+    line.de_start = active ? line_de_start(index) : 0;
     line.count = active ? build_count : -1;
     if (active) build_count++;
-    lines.push_back(line);
+    line.length = LineClocksMinimum;
+    if (active) line.length = int'(max2(line.length, line_de_end(line) + FrontPorch));
+    replayed = index - LineDelay;
+    if (replayed >= segment_first && lines[replayed].active)
+      line.length = int'(max2(line.length, line_de_end(lines[replayed]) + FrontPorch));
     // every fifth line one clock longer, as a 120 Hz timing paced on 80 MHz
-    build_clock += LineClocks + (lines.size() % 5 == 0 ? 1 : 0);
+    if (index % 5 == 4) line.length++;
+    if (line.length == LineClocksMinimum) short_lines++;
+    if (shortest_line == 0 || line.length < shortest_line) shortest_line = line.length;
+    lines.push_back(line);
+    build_clock += line.length;
   endfunction
 
   function automatic void add_frame(string name, mapping_t map, int width, int height,
@@ -245,17 +273,17 @@ module tb_ring_fetch
     for (int n = segment_first; n < lines.size(); n++) begin
       if (!lines[n].active) continue;
       for (int beat = 0; beat < frames[lines[n].frame].beats; beat++) begin
-        item.clock = lines[n].start + DeStart + beat;
+        item.clock = lines[n].start + lines[n].de_start + beat;
         item.line  = n;
         item.beat  = beat;
         in_events.push_back(item);
       end
       if (n + LineDelay >= lines.size()) continue;
-      item.clock = lines[n+LineDelay].start + SetupLead + DeStart;
+      item.clock = lines[n+LineDelay].start + SetupLead + lines[n].de_start;
       item.beat  = 0;
       setup_events.push_back(item);
       for (int beat = 0; beat < frames[lines[n].frame].beats; beat++) begin
-        item.clock = lines[n+LineDelay].start + GroupLead + DeStart + beat;
+        item.clock = lines[n+LineDelay].start + GroupLead + lines[n].de_start + beat;
         item.beat  = beat;
         group_events.push_back(item);
       end
@@ -357,7 +385,7 @@ module tb_ring_fetch
   endfunction
 
   function automatic int pick_width();
-    int widths[4] = '{320, 330, 344, WidestFrame};
+    int widths[4] = '{320, 330, 344, 352};
     return widths[$urandom_range(0, 3)];
   endfunction
 
@@ -365,18 +393,17 @@ module tb_ring_fetch
     return RING_LINES <= 16 ? 40 + 7 * $urandom_range(0, 1) : 48 + 13 * $urandom_range(0, 1);
   endfunction
 
-  function automatic void add_smooth(string name);
-    int width;
+  function automatic void add_smooth(string name, int width = 0, int front_lines = 1);
     int height;
-    width  = pick_width();
+    if (width == 0) width = pick_width();
     height = pick_height();
-    add_frame(name, smooth_map(width, height), width, height, 1, 1, 1);
+    add_frame(name, smooth_map(width, height), width, height, 1, 1, front_lines);
   endfunction
 
-  function automatic void add_stress(string name, map_kind_e kind, bit upper_half, int scale = 1);
-    int width;
+  function automatic void add_stress(string name, map_kind_e kind, bit upper_half, int scale = 1,
+                                     int width = 0);
     int height;
-    width  = pick_width();
+    if (width == 0) width = pick_width();
     height = pick_height();
     add_frame(name, stress_map(kind, width, height, upper_half ? height / 2 : height, scale), width,
               height, 1, 1, 1);
@@ -392,7 +419,15 @@ module tb_ring_fetch
     height = pick_height();
     add_frame("identity", identity_map(), width, height, 1, 1, 2);
     add_frame("peak steps", peak_map(width), width, height, 1, 1, 1);
-    add_frame("still columns", still_map(width), width, height, 1, 1, 1);
+    // a front porch past LD lines, so that its last lines and the next frame's vertical
+    // blanking take 64 clocks
+    add_frame("still columns", still_map(width), width, height, 1, 1, LineDelay + 3);
+    if (MAX_WIDTH >= WideFrame) begin
+      add_frame("peak steps wide", peak_map(WideFrame), WideFrame, pick_height(), 1, 1, 1);
+      add_smooth("smooth wide", WideFrame);
+      add_stress("scale 8 wide upper half", MapWrap, 1, 8, WideFrame);
+      add_smooth("after scale 8 wide", WideFrame, LineDelay + 3);
+    end
     add_smooth("smooth 1");
     add_smooth("smooth 2");
     add_stress("scale 4", MapWrap, 0, 4);
@@ -423,8 +458,8 @@ module tb_ring_fetch
     if (reset_fall < 0) $fatal(1, "tb_ring_fetch: no group for the reset in mid-line");
     drop_events_from(reset_fall);
 
-    // the first input beat after the reset comes in the first clock out of reset
-    start_segment(reset_fall + ResetClocks + 1 - DeStart);
+    // the first input line after the reset starts in the first clock out of reset
+    start_segment(reset_fall + ResetClocks + 1);
     add_smooth("first after reset");
     add_frame("peak after reset", peak_map(330), 330, pick_height(), 1, 1, 1);
     end_segment();
@@ -847,7 +882,8 @@ module tb_ring_fetch
     build_plan();
     strict_frames = 0;
     foreach (frames[index]) strict_frames += frames[index].strict;
-    $display("tb_ring_fetch: PPC %0d, ring %0d, reach %0d, seed %0d", PPC, RING_LINES, Reach, seed);
+    $display("tb_ring_fetch: PPC %0d, ring %0d, max_width %0d, reach %0d, seed %0d", PPC, RING_LINES,
+             MAX_WIDTH, Reach, seed);
     $display("%0d frames, %0d within the limits, %0d clocks", frames.size(), strict_frames,
              last_event);
     foreach (frames[index])
@@ -883,6 +919,9 @@ module tb_ring_fetch
     $display("LATE groups %0d, WINDOW groups %0d, forced clocks %0d", late_groups, window_groups,
              forced_clocks);
     $display("write buffer peak %0d words, %0d within the limits", buffer_peak, buffer_peak_limits);
+    $display("%0d lines of %0d clocks, DE from %0d to %0d clocks into a line", short_lines,
+             LineClocksMinimum, DeStart, DeStart + DeStartSpread - 1);
+    if (shortest_line != LineClocksMinimum) fail("no line of the shortest length");
     if (strict_groups == 0 || words_compared == 0) fail("nothing checked within the limits");
     if (forced_stress == 0) fail("no forced write outside the limits");
     if (late_groups == 0) fail("no LATE outside the limits");
