@@ -1163,6 +1163,25 @@ none.
      - the first DE clock of active line 0 exactly ``6 C + 80`` clocks after
        ``V`` (146 at width 320 and 152 at 352), frame and band mode
      - ``case-rp-vblank_min``
+   * - ``vblank_min_w832``
+     -
+     - the same at width 832 (242 clocks), the widest at which one VSYNC
+       line and lines of one length reach it, with a horizontal blanking of
+       exactly 32 clocks
+     - ``case-rp-vblank_min_w832``
+   * - ``forced_write_recovery``
+     -
+     - a vertex table that runs ``u`` at 8 times the column and wraps inside
+       the frame, on 122-clock lines, so that the ring forces writes (69
+       clocks in the last run), then a disabled frame and an enabled frame
+       within the limits, both exact and without a forced write
+     - ``case-rp-forced_write_recovery``
+   * - ``limits_w2560_short_lines``
+     - ``ppc4_r64_w2560_h1600``
+     - two 2560x64 frames with the largest steps of the limits (48 and
+       ``v`` turning by 2 at every cell boundary) on lines with a front
+       porch of 2 clocks, frame and band mode, no forced write
+     - ``case-rp-limits_w2560_short_lines``
    * - ``commit_band_before_start``
      -
      - COMMIT one clock before the transform start of vertex rows 2 and 3,
@@ -1280,8 +1299,9 @@ Model self-test and coordinate accuracy
 test-reproject``. It checks the model against hand-computed values (identity
 and translations, the seed table, blend rounding, the group window, the replay
 of 539- and 540-clock lines, register reads and the transform start clocks)
-and measures the accuracy of the fixed-point arithmetic. The last run gave 78
-checks passed and the figures below.
+and measures the accuracy of the fixed-point arithmetic. It then requires the
+generator to refuse the 37 cases described under Test cases. The last run gave
+126 checks passed and the figures below.
 
 .. list-table::
    :header-rows: 1
@@ -1295,8 +1315,8 @@ checks passed and the figures below.
    * - reciprocal of the denominator, relative, 400,004 denominators
      - 5.73e-8
      - 1.1e-7
-   * - source coordinate against the double-precision reference, 104
-       enabled frames of 39 cases
+   * - source coordinate against the double-precision reference, 130
+       enabled frames of 50 cases
      - 0.0184 pixel
      - 1/16 pixel
 
@@ -1325,9 +1345,10 @@ Gaps
        geometry limits is compared, and LATE in STATUS is left open there
      - a model of the bank arbitration, or a rule in the specification that
        bounds the lines that may set LATE
-   * - the shortest vertical blanking runs at widths 320 and 352 only. With
-       one VSYNC line, no back porch and lines of one length, ``6 C + 80``
-       is shorter than a line that holds an active line from about width 400
+   * - the shortest vertical blanking runs at widths 320, 352 and 832 at
+       PPC 4 only. With one VSYNC line, no back porch and lines of one
+       length, ``6 C + 80`` is shorter than a line that holds an active line
+       above width 832 at PPC 4 and at every width at PPC 2
      - a timing field for the length of the VSYNC lines, with the front porch
        of the frame before longer than LD lines so that no active line is
        replayed in a short line
