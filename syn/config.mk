@@ -51,11 +51,19 @@ export CORNERS = slow fast
 ifeq ($(GFBC_UNIT),gfbc_block_relay)
 export DIE_AREA = 0 0 160 160
 export CORE_AREA = 20 20 140 140
+else ifeq ($(GFBC_UNIT),gfbc_nearest_centroid)
+export CORE_UTILIZATION = 30
 else
 export CORE_UTILIZATION = 40
 endif
 export CORE_MARGIN = 20
+# The distance and compare tree of the nearest-centroid search left thousands of detailed
+# routing violations at 40 % utilization and a density of 0.60, so it is spread wider.
+ifeq ($(GFBC_UNIT),gfbc_nearest_centroid)
+export PLACE_DENSITY = 0.45
+else
 export PLACE_DENSITY = 0.60
+endif
 export MACRO_PLACE_HALO = 40 40
 export PDN_TCL = $(GFBC_SYN_DIR)/pdn.tcl
 
