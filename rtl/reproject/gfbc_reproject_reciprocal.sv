@@ -1,5 +1,6 @@
 module gfbc_reproject_reciprocal
   import gfbc_reproject_pkg::*;
+  import gfbc_reproject_arith_pkg::*;
 #(
     parameter int unsigned Latency = 9
 ) (
@@ -34,100 +35,41 @@ module gfbc_reproject_reciprocal
   localparam int unsigned CorrectionOneWidth = NewtonOneWidth + NewtonOneShift;
   localparam int unsigned CorrectionTwoWidth = RecipWidth + ShiftTwoResult;
 
-  // carry-save arithmetic
-  localparam int unsigned ArithWidth = 64;
-  localparam int unsigned MaxRows = 32;
-  localparam int unsigned Segment = 8;
+  // carry-save rows
+  localparam int unsigned ProductOneRows = SeedWidth + 1;
+  localparam int unsigned CorrectionOneRows = SeedWidth + 1;
+  localparam int unsigned ProductTwoRows = NewtonOneWidth + 1;
+  localparam int unsigned CorrectionTwoRows = ErrorTwoWidth + 2;
 
   typedef logic [NewtonOneWidth-1:0] estimate_t;
   typedef logic signed [ErrorOneWidth-1:0] error_one_t;
   typedef logic signed [ErrorTwoWidth-1:0] error_two_t;
   typedef logic [ArithWidth-1:0] wide_t;
-  typedef wide_t [MaxRows-1:0] rows_t;
 
-  typedef struct packed {
-    wide_t carry;
-    wide_t sum;
-  } pair_t;
+  seed_t                    seed_table           [                   SeedEntries];
 
-  seed_t                     seed_table          [SeedEntries];
-
-  logic         [Stages-1:0] valid_q;
-  mantissa_t                 mantissa_q          [StageSeed:StageTwoEstimate];
-  seed_t                     seed_q              [StageSeed:StageOneError];
-  pair_t                     product_one_q;
-  error_one_t                error_one_q;
-  pair_t                     correction_one_q;
-  estimate_t                 estimate_q          [StageTwoEstimate:StageTwoError];
-  pair_t                     product_two_q;
-  error_two_t                error_two_q;
-  pair_t                     correction_two_q;
-  recip_t                    recip_q;
-  rows_t                     product_one_rows;
-  rows_t                     correction_one_rows;
-  rows_t                     product_two_rows;
-  rows_t                     correction_two_rows;
+  logic        [Stages-1:0] valid_q;
+  mantissa_t                mantissa_q           [    StageSeed:StageTwoEstimate];
+  seed_t                    seed_q               [       StageSeed:StageOneError];
+  arith_pair_t              product_one_q;
+  error_one_t               error_one_q;
+  arith_pair_t              correction_one_q;
+  estimate_t                estimate_q           [StageTwoEstimate:StageTwoError];
+  arith_pair_t              product_two_q;
+  error_two_t               error_two_q;
+  arith_pair_t              correction_two_q;
+  recip_t                   recip_q;
+  arith_rows_t              product_one_rows;
+  arith_rows_t              correction_one_rows;
+  arith_rows_t              product_two_rows;
+  arith_rows_t              correction_two_rows;
   // only the bits of each result format are kept
   /* verilator lint_off UNUSEDSIGNAL */
-  wide_t                     product_one_total;
-  wide_t                     correction_one_total;
-  wide_t                     product_two_total;
-  wide_t                     correction_two_total;
+  wide_t                    product_one_total;
+  wide_t                    correction_one_total;
+  wide_t                    product_two_total;
+  wide_t                    correction_two_total;
   /* verilator lint_on UNUSEDSIGNAL */
-
-  // Every product is reduced to a carry-save pair in one clock and added in the next, because
-  // a carry chain of 30 bits or more does not fit a clock together with its partial products.
-  function automatic pair_t compress(rows_t rows, int unsigned count);
-    rows_t next;
-    int unsigned remaining;
-    int unsigned kept;
-    int unsigned taken;
-    remaining = count;
-    while (remaining > 2) begin
-      next  = '0;
-      kept  = 0;
-      taken = 0;
-      for (int unsigned index = 0; index + 2 < MaxRows; index += 3) begin
-        if (index + 2 < remaining) begin
-          next[kept] = rows[index] ^ rows[index+1] ^ rows[index+2];
-          next[kept+1] = ((rows[index] & rows[index+1]) | (rows[index] & rows[index+2]) |
-                          (rows[index+1] & rows[index+2])) << 1;
-          kept += 2;
-          taken = index + 3;
-        end
-      end
-      for (int unsigned index = 0; index < MaxRows; index++) begin
-        if (index >= taken && index < remaining) begin
-          next[kept] = rows[index];
-          kept += 1;
-        end
-      end
-      rows = next;
-      remaining = kept;
-    end
-    return '{carry: rows[1], sum: rows[0]};
-  endfunction
-
-  // carry-increment adder, the segment carries ripple through one gate each
-  function automatic wide_t add_pair(pair_t pair);
-    wide_t total;
-    logic carry;
-    logic [Segment:0] partial;
-    logic [Segment:0] ones;
-    carry = 1'b0;
-    for (int unsigned base = 0; base < ArithWidth; base += Segment) begin
-      partial = {1'b0, pair.sum[base+:Segment]} + {1'b0, pair.carry[base+:Segment]};
-      ones[0] = 1'b1;
-      for (int unsigned index = 1; index <= Segment; index++) begin
-        ones[index] = ones[index-1] & partial[index-1];
-      end
-      for (int unsigned index = 0; index < Segment; index++) begin
-        total[base+index] = partial[index] ^ (carry & ones[index]);
-      end
-      carry = partial[Segment] | (carry & ones[Segment]);
-    end
-    return total;
-  endfunction
 
   // seed table
   for (genvar index = 0; index < SeedEntries; index++) begin : gen_seed
@@ -167,11 +109,11 @@ module gfbc_reproject_reciprocal
   end
 
   always_ff @(posedge clk_i) begin
-    product_one_q <= compress(product_one_rows, SeedWidth + 1);
+    product_one_q <= carry_save_compress(product_one_rows, ProductOneRows);
   end
 
   // first error, E1 >> 16 less 2^24
-  assign product_one_total = add_pair(product_one_q);
+  assign product_one_total = segmented_add(product_one_q.sum, product_one_q.carry);
 
   always_ff @(posedge clk_i) begin
     error_one_q <= product_one_total[ProductOneWidth-1:NewtonOneShift];
@@ -189,10 +131,10 @@ module gfbc_reproject_reciprocal
   end
 
   always_ff @(posedge clk_i) begin
-    correction_one_q <= compress(correction_one_rows, SeedWidth + 1);
+    correction_one_q <= carry_save_compress(correction_one_rows, CorrectionOneRows);
   end
 
-  assign correction_one_total = add_pair(correction_one_q);
+  assign correction_one_total = segmented_add(correction_one_q.sum, correction_one_q.carry);
 
   always_ff @(posedge clk_i) begin
     estimate_q[StageTwoEstimate] <= correction_one_total[CorrectionOneWidth-1:NewtonOneShift];
@@ -213,11 +155,11 @@ module gfbc_reproject_reciprocal
   end
 
   always_ff @(posedge clk_i) begin
-    product_two_q <= compress(product_two_rows, NewtonOneWidth + 1);
+    product_two_q <= carry_save_compress(product_two_rows, ProductTwoRows);
   end
 
   // second error, E2 >> 20 less 2^28
-  assign product_two_total = add_pair(product_two_q);
+  assign product_two_total = segmented_add(product_two_q.sum, product_two_q.carry);
 
   always_ff @(posedge clk_i) begin
     error_two_q <= product_two_total[ProductTwoWidth-1:NewtonTwoShift];
@@ -240,10 +182,10 @@ module gfbc_reproject_reciprocal
   end
 
   always_ff @(posedge clk_i) begin
-    correction_two_q <= compress(correction_two_rows, ErrorTwoWidth + 2);
+    correction_two_q <= carry_save_compress(correction_two_rows, CorrectionTwoRows);
   end
 
-  assign correction_two_total = add_pair(correction_two_q);
+  assign correction_two_total = segmented_add(correction_two_q.sum, correction_two_q.carry);
 
   always_ff @(posedge clk_i) begin
     recip_q <= correction_two_total[CorrectionTwoWidth-1:ShiftTwoResult];
@@ -255,6 +197,9 @@ module gfbc_reproject_reciprocal
   // configuration checks
   if (Latency != Stages) begin : gen_bad_latency
     $error("gfbc_reproject_reciprocal: Latency must be %0d", Stages);
+  end
+  if (ProductTwoRows > ArithRows) begin : gen_bad_rows
+    $error("gfbc_reproject_reciprocal: more product rows than the compressor takes");
   end
 
   // assertions

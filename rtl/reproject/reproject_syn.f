@@ -2,6 +2,7 @@ rtl/common/gfbc_fifo.sv
 rtl/common/gfbc_ram_sp.sv
 rtl/common/gfbc_reset_stage.sv
 rtl/reproject/gfbc_reproject_pkg.sv
+rtl/reproject/gfbc_reproject_arith_pkg.sv
 rtl/reproject/gfbc_reproject_control.sv
 rtl/reproject/gfbc_reproject_timing.sv
 rtl/reproject/gfbc_reproject_ring.sv
