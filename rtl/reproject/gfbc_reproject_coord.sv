@@ -1,5 +1,6 @@
 module gfbc_reproject_coord
   import gfbc_reproject_pkg::*;
+  import gfbc_reproject_arith_pkg::*;
 #(
     parameter gfbc_reproject_cfg_t Cfg = GfbcReprojectCfgDefault
 ) (
@@ -56,8 +57,6 @@ module gfbc_reproject_coord
   localparam int unsigned SourceLowWidth = PositionLowWidth - SourceShift;
 
   // operands of the carry-save sums
-  localparam int unsigned Terms = 12;
-  localparam int unsigned TermLevels = 5;
   localparam int unsigned ColumnTerms = 2 + 2 * RowInBandWidth;
   localparam int unsigned PositionTerms = 1 + CellShift;
 
@@ -78,6 +77,7 @@ module gfbc_reproject_coord
   typedef logic [ValueHighWidth-1:0] value_high_t;
   typedef logic [DiffHighWidth-1:0] diff_high_t;
   typedef logic [PositionHighWidth-1:0] position_high_t;
+  typedef logic [PositionLowWidth-1:0] position_low_t;
   typedef logic [SourceLowWidth-1:0] source_low_t;
 
   typedef column_value_t [Axes-1:0] column_pair_t;
@@ -85,7 +85,6 @@ module gfbc_reproject_coord
   typedef source_t [Axes-1:0] source_pair_t;
 
   typedef logic [PositionValueWidth-1:0] term_t;
-  typedef term_t [Terms-1:0] terms_t;
 
   typedef struct packed {
     term_t sum;
@@ -111,75 +110,43 @@ module gfbc_reproject_coord
     pixel_col_t x;
   } beat_info_t;
 
-  // three-to-two compressors, level by level, until two terms are left
-  function automatic carry_save_t compress(terms_t terms, int unsigned count);
-    terms_t level;
-    terms_t next;
-    int unsigned groups;
-    int unsigned active;
-
-    level  = terms;
-    active = count;
-    for (int unsigned step = 0; step < TermLevels; step++) begin
-      if (active > 2) begin
-        next   = '0;
-        groups = 0;
-        for (int unsigned group = 0; group < Terms / 3; group++) begin
-          if (3 * group + 2 < active) begin
-            next[2*group] = level[3*group] ^ level[3*group+1] ^ level[3*group+2];
-            next[2*group+1] = ((level[3*group] & level[3*group+1]) |
-                               (level[3*group] & level[3*group+2]) |
-                               (level[3*group+1] & level[3*group+2])) << 1;
-            groups++;
-          end
-        end
-        for (int unsigned index = 0; index < Terms; index++) begin
-          if (index >= 3 * groups && index < active) begin
-            next[index-groups] = level[index];
-          end
-        end
-        level  = next;
-        active = active - groups;
-      end
-    end
-    return '{sum: level[0], carry: level[1]};
-  endfunction
-
   // 32 top + 128 + y (bottom - top), with -top taken as its complement and the ones carried in y
   function automatic column_save_t column_terms(transformed_t top, transformed_t bottom,
                                                 row_in_band_t row);
-    terms_t      terms;
+    arith_rows_t terms;
     term_t       top_term;
     term_t       bottom_term;
-    carry_save_t value;
+    arith_pair_t value;
 
     top_term = term_t'(column_value_t'(top));
     bottom_term = term_t'(column_value_t'(bottom));
     terms = '0;
-    terms[0] = (top_term << CellShift) | term_t'(row);
-    terms[1] = term_t'(ColumnRounding);
+    terms[0] = arith_word_t'(term_t'((top_term << CellShift) | term_t'(row)));
+    terms[1] = arith_word_t'(ColumnRounding);
     for (int unsigned bit_index = 0; bit_index < RowInBandWidth; bit_index++) begin
       if (row[bit_index]) begin
-        terms[2+bit_index] = bottom_term << bit_index;
-        terms[2+RowInBandWidth+bit_index] = ~top_term << bit_index;
+        terms[2+bit_index] = arith_word_t'(term_t'(bottom_term << bit_index));
+        terms[2+RowInBandWidth+bit_index] = arith_word_t'(term_t'(~top_term << bit_index));
       end
     end
-    value = compress(terms, ColumnTerms);
+    value = carry_save_compress(terms, ColumnTerms);
     return '{sum: column_value_t'(value.sum), carry: column_value_t'(value.carry)};
   endfunction
 
   // 32 left + x (right - left)
   function automatic carry_save_t position_terms(column_value_t left, column_diff_t diff,
                                                  offset_t offset);
-    terms_t terms;
+    arith_rows_t terms;
+    arith_pair_t value;
     terms = '0;
-    terms[0] = term_t'(position_value_t'(left)) << CellShift;
+    terms[0] = arith_word_t'(term_t'(term_t'(position_value_t'(left)) << CellShift));
     for (int unsigned bit_index = 0; bit_index < CellShift; bit_index++) begin
       if (offset[bit_index]) begin
-        terms[1+bit_index] = term_t'(position_value_t'(diff)) << bit_index;
+        terms[1+bit_index] = arith_word_t'(term_t'(term_t'(position_value_t'(diff)) << bit_index));
       end
     end
-    return compress(terms, PositionTerms);
+    value = carry_save_compress(terms, PositionTerms);
+    return '{sum: term_t'(value.sum), carry: term_t'(value.carry)};
   endfunction
 
   // line
@@ -394,9 +361,11 @@ module gfbc_reproject_coord
   always_ff @(posedge clk_i) begin
     for (int channel = 0; channel < Channels; channel++) begin
       for (int axis = 0; axis < Axes; axis++) begin
-        {value_carry_q[channel][axis], value_low_q[channel][axis]} <=
-            (ValueLowWidth + 1)'(value_low_t'(column_sum_q[channel][axis].sum)) +
-            (ValueLowWidth + 1)'(value_low_t'(column_sum_q[channel][axis].carry));
+        {value_carry_q[channel][axis], value_low_q[channel][axis]} <= (ValueLowWidth + 1)'(split_add(
+            arith_word_t'(value_low_t'(column_sum_q[channel][axis].sum)),
+            arith_word_t'(value_low_t'(column_sum_q[channel][axis].carry)),
+            1'b0
+        ));
         sum_high_q[channel][axis] <=
             value_high_t'(column_sum_q[channel][axis].sum >> ValueLowWidth);
         carry_high_q[channel][axis] <=
@@ -412,16 +381,20 @@ module gfbc_reproject_coord
       for (int axis = 0; axis < Axes; axis++) begin
         if (value_load_q[channel][axis]) begin
           column_value_q[channel][axis] <= {
-            sum_high_q[channel][axis] + carry_high_q[channel][axis] +
-                value_high_t'(value_carry_q[channel][axis]),
+            value_high_t'(split_add(
+                arith_word_t'(sum_high_q[channel][axis]),
+                arith_word_t'(carry_high_q[channel][axis]),
+                value_carry_q[channel][axis]
+            )),
             value_low_q[channel][axis]
           };
           column_prev_q[channel][axis] <= column_value_q[channel][axis];
         end
-        {diff_carry_q[channel][axis], diff_low_q[channel][axis]} <=
-            (ValueLowWidth + 1)'(value_low_q[channel][axis]) +
-            (ValueLowWidth + 1)'(value_low_t'(~column_value_q[channel][axis])) +
-            (ValueLowWidth + 1)'(1);
+        {diff_carry_q[channel][axis], diff_low_q[channel][axis]} <= (ValueLowWidth + 1)'(split_add(
+            arith_word_t'(value_low_q[channel][axis]),
+            arith_word_t'(value_low_t'(~column_value_q[channel][axis])),
+            1'b1
+        ));
       end
       if (value_load_q[channel][AxisU]) begin
         column_value_invalid_q[channel] <= column_invalid_q[1][channel];
@@ -437,9 +410,11 @@ module gfbc_reproject_coord
         if (cell_load_q[channel][axis]) begin
           next_cell_q.left[channel][axis] <= column_prev_q[channel][axis];
           next_cell_q.diff[channel][axis] <= {
-            diff_high_t'(column_value_t'(column_value_q[channel][axis]) >>> ValueLowWidth) +
-                ~diff_high_t'(column_value_t'(column_prev_q[channel][axis]) >>> ValueLowWidth) +
-                diff_high_t'(diff_carry_q[channel][axis]),
+            diff_high_t'(split_add(
+                arith_word_t'(diff_high_t'(column_value_t'(column_value_q[channel][axis]) >>> ValueLowWidth)),
+                arith_word_t'(diff_high_t'(~(column_value_t'(column_prev_q[channel][axis]) >>> ValueLowWidth))),
+                diff_carry_q[channel][axis]
+            )),
             diff_low_q[channel][axis]
           };
         end
@@ -512,10 +487,11 @@ module gfbc_reproject_coord
       for (int lane = 0; lane < Ppc; lane++) begin
         for (int axis = 0; axis < Axes; axis++) begin
           {source_carry_q[channel][lane][axis], source_low_q[channel][lane][axis]} <=
-              (SourceLowWidth + 1)'((
-                  (PositionLowWidth + 1)'(position_q[channel][lane][axis].sum[PositionLowWidth-1:0]) +
-                  (PositionLowWidth + 1)'(position_q[channel][lane][axis].carry[PositionLowWidth-1:0])
-              ) >> SourceShift);
+              (SourceLowWidth + 1)'(split_add(
+              arith_word_t'(position_low_t'(position_q[channel][lane][axis].sum)),
+              arith_word_t'(position_low_t'(position_q[channel][lane][axis].carry)),
+              1'b0
+          ) >> SourceShift);
           position_sum_high_q[channel][lane][axis] <=
               position_high_t'(position_q[channel][lane][axis].sum >> PositionLowWidth);
           position_carry_high_q[channel][lane][axis] <=
@@ -532,8 +508,11 @@ module gfbc_reproject_coord
       for (int lane = 0; lane < Ppc; lane++) begin
         for (int axis = 0; axis < Axes; axis++) begin
           source_q[channel][lane][axis] <= {
-            position_sum_high_q[channel][lane][axis] + position_carry_high_q[channel][lane][axis] +
-                position_high_t'(source_carry_q[channel][lane][axis]),
+            position_high_t'(split_add(
+                arith_word_t'(position_sum_high_q[channel][lane][axis]),
+                arith_word_t'(position_carry_high_q[channel][lane][axis]),
+                source_carry_q[channel][lane][axis]
+            )),
             source_low_q[channel][lane][axis]
           };
         end
@@ -651,6 +630,9 @@ module gfbc_reproject_coord
   end
   if (CellSize % Ppc != 0) begin : gen_bad_cell
     $error("gfbc_reproject_coord: pixels_per_clk must divide the cell size");
+  end
+  if (ColumnTerms > ArithRows || PositionTerms > ArithRows) begin : gen_bad_terms
+    $error("gfbc_reproject_coord: more terms than the compressor takes");
   end
 
   // assertions

@@ -1,5 +1,6 @@
 module gfbc_reproject_transform
   import gfbc_reproject_pkg::*;
+  import gfbc_reproject_arith_pkg::*;
 #(
     parameter gfbc_reproject_cfg_t Cfg = GfbcReprojectCfgDefault
 ) (
@@ -68,11 +69,6 @@ module gfbc_reproject_transform
   localparam int unsigned RoundedWidth = ProductWidth + 1 - QuotientShift;
   localparam int unsigned ColumnCopies = 2 * Channels;
 
-  // carry-save arithmetic
-  localparam int unsigned ArithWidth = 64;
-  localparam int unsigned MaxRows = 32;
-  localparam int unsigned Segment = 8;
-
   typedef logic [ChannelIndexWidth-1:0] channel_index_t;
   typedef logic [VertexColWidth-1:0] vertex_col_t;
   typedef logic [VertexRowWidth-1:0] vertex_row_t;
@@ -80,12 +76,6 @@ module gfbc_reproject_transform
   typedef logic signed [NumeratorShortWidth:0] numerator_scaled_t;
   typedef logic signed [RoundedWidth-1:0] rounded_t;
   typedef logic [ArithWidth-1:0] wide_t;
-  typedef wide_t [MaxRows-1:0] rows_t;
-
-  typedef struct packed {
-    wide_t carry;
-    wide_t sum;
-  } pair_t;
 
   typedef struct packed {
     logic [NumeratorWidth-1:0] carry;
@@ -129,11 +119,11 @@ module gfbc_reproject_transform
   // homogeneous sums, each row with a copy of the position of its own
   vertex_pos_t position[Operands];
   vertex_pos_t position_q[HomogeneousRows][Operands];
-  rows_t product_rows[HomogeneousRows][Operands];
-  pair_t product[HomogeneousRows][Operands];
+  arith_rows_t product_rows[HomogeneousRows][Operands];
+  arith_pair_t product[HomogeneousRows][Operands];
   numerator_pair_t product_q[HomogeneousRows][Operands];
-  rows_t sum_rows[HomogeneousRows];
-  pair_t sum[HomogeneousRows];
+  arith_rows_t sum_rows[HomogeneousRows];
+  arith_pair_t sum[HomogeneousRows];
   numerator_pair_t sum_q[HomogeneousRows];
   wide_t homogeneous_total[HomogeneousRows];
   numerator_t homogeneous_q[HomogeneousRows];
@@ -146,8 +136,8 @@ module gfbc_reproject_transform
   pending_t pending_q[StageReciprocal:StageRound];
   logic recip_valid;
   recip_t recip;
-  rows_t quotient_rows[NumeratorRows];
-  pair_t quotient[NumeratorRows];
+  arith_rows_t quotient_rows[NumeratorRows];
+  arith_pair_t quotient[NumeratorRows];
   quotient_pair_t quotient_q[NumeratorRows];
   wide_t quotient_total[NumeratorRows];
   rounded_t rounded_q[NumeratorRows];
@@ -168,60 +158,6 @@ module gfbc_reproject_transform
   slot_t [ColumnCopies-1:0] column_slot_q;
   vertex_column_t vertex_column_q;
 
-  // Every product is reduced to a carry-save pair in one clock and added in the next, because
-  // a carry chain of 30 bits or more does not fit a clock together with its partial products.
-  function automatic pair_t compress(rows_t rows, int unsigned count);
-    rows_t next;
-    int unsigned remaining;
-    int unsigned kept;
-    int unsigned taken;
-    remaining = count;
-    while (remaining > 2) begin
-      next  = '0;
-      kept  = 0;
-      taken = 0;
-      for (int unsigned index = 0; index + 2 < MaxRows; index += 3) begin
-        if (index + 2 < remaining) begin
-          next[kept] = rows[index] ^ rows[index+1] ^ rows[index+2];
-          next[kept+1] = ((rows[index] & rows[index+1]) | (rows[index] & rows[index+2]) |
-                          (rows[index+1] & rows[index+2])) << 1;
-          kept += 2;
-          taken = index + 3;
-        end
-      end
-      for (int unsigned index = 0; index < MaxRows; index++) begin
-        if (index >= taken && index < remaining) begin
-          next[kept] = rows[index];
-          kept += 1;
-        end
-      end
-      rows = next;
-      remaining = kept;
-    end
-    return '{carry: rows[1], sum: rows[0]};
-  endfunction
-
-  // carry-increment adder, the segment carries ripple through one gate each
-  function automatic wide_t add_pair(pair_t pair);
-    wide_t total;
-    logic carry;
-    logic [Segment:0] partial;
-    logic [Segment:0] ones;
-    carry = 1'b0;
-    for (int unsigned base = 0; base < ArithWidth; base += Segment) begin
-      partial = {1'b0, pair.sum[base+:Segment]} + {1'b0, pair.carry[base+:Segment]};
-      ones[0] = 1'b1;
-      for (int unsigned index = 1; index <= Segment; index++) begin
-        ones[index] = ones[index-1] & partial[index-1];
-      end
-      for (int unsigned index = 0; index < Segment; index++) begin
-        total[base+index] = partial[index] ^ (carry & ones[index]);
-      end
-      carry = partial[Segment] | (carry & ones[Segment]);
-    end
-    return total;
-  endfunction
-
   // read sequence, one entry a clock from the clock after the start
   assign read_last = read_tag_q.column == last_column_q &&
       read_tag_q.channel == channel_index_t'(Channels - 1);
@@ -234,13 +170,7 @@ module gfbc_reproject_transform
     end else if (start_i.valid) begin
       read_valid_q <= 1'b1;
       read_addr_q  <= mesh_addr_t'(start_i.row) * mesh_addr_t'(RowEntries);
-      read_tag_q   <= '{
-          first: 1'b1,
-          row: start_i.row,
-          slot: start_i.slot,
-          column: '0,
-          channel: '0
-      };
+      read_tag_q   <= '{first: 1'b1, row: start_i.row, slot: start_i.slot, column: '0, channel: '0};
     end else if (read_valid_q) begin
       read_valid_q     <= !read_last;
       read_addr_q      <= read_addr_q + mesh_addr_t'(1);
@@ -334,7 +264,7 @@ module gfbc_reproject_transform
   always_comb begin
     for (int row = 0; row < HomogeneousRows; row++) begin
       for (int operand = 0; operand < Operands; operand++) begin
-        product[row][operand] = compress(product_rows[row][operand], ProductRows);
+        product[row][operand] = carry_save_compress(product_rows[row][operand], ProductRows);
       end
     end
   end
@@ -342,8 +272,10 @@ module gfbc_reproject_transform
   always_ff @(posedge clk_i) begin
     for (int row = 0; row < HomogeneousRows; row++) begin
       for (int operand = 0; operand < Operands; operand++) begin
-        product_q[row][operand].carry <= product[row][operand].carry[NumeratorWidth-1:0];
-        product_q[row][operand].sum   <= product[row][operand].sum[NumeratorWidth-1:0];
+        product_q[row][operand] <= '{
+            carry: NumeratorWidth'(product[row][operand].carry),
+            sum: NumeratorWidth'(product[row][operand].sum)
+        };
       end
     end
   end
@@ -353,7 +285,7 @@ module gfbc_reproject_transform
     for (int row = 0; row < HomogeneousRows; row++) begin
       sum_rows[row] = '0;
       for (int operand = 0; operand < Operands; operand++) begin
-        sum_rows[row][2*operand] = wide_t'(product_q[row][operand].sum);
+        sum_rows[row][2*operand]   = wide_t'(product_q[row][operand].sum);
         sum_rows[row][2*operand+1] = wide_t'(product_q[row][operand].carry);
       end
       sum_rows[row][2*Operands] = wide_t'(constant_q[row]) << ConstantShift;
@@ -362,21 +294,19 @@ module gfbc_reproject_transform
 
   always_comb begin
     for (int row = 0; row < HomogeneousRows; row++) begin
-      sum[row] = compress(sum_rows[row], SumRows);
+      sum[row] = carry_save_compress(sum_rows[row], SumRows);
     end
   end
 
   always_ff @(posedge clk_i) begin
     for (int row = 0; row < HomogeneousRows; row++) begin
-      sum_q[row].carry <= sum[row].carry[NumeratorWidth-1:0];
-      sum_q[row].sum   <= sum[row].sum[NumeratorWidth-1:0];
+      sum_q[row] <= '{carry: NumeratorWidth'(sum[row].carry), sum: NumeratorWidth'(sum[row].sum)};
     end
   end
 
   always_comb begin
     for (int row = 0; row < HomogeneousRows; row++) begin
-      homogeneous_total[row] = add_pair('{carry: wide_t'(sum_q[row].carry),
-                                          sum: wide_t'(sum_q[row].sum)});
+      homogeneous_total[row] = segmented_add(wide_t'(sum_q[row].sum), wide_t'(sum_q[row].carry));
     end
   end
 
@@ -405,9 +335,8 @@ module gfbc_reproject_transform
     mantissa_q <= normalize_mantissa;
     pending_q[StageReciprocal].in_domain <= normalize_in_domain;
     for (int row = 0; row < NumeratorRows; row++) begin
-      pending_q[StageReciprocal].numerator[row] <= numerator_scaled_t'($signed(
-          homogeneous_q[row][NumeratorWidth-1-:NumeratorShortWidth]
-      )) <<< normalize_half;
+      pending_q[StageReciprocal].numerator[row] <= numerator_scaled_t
+          '($signed(homogeneous_q[row][NumeratorWidth-1-:NumeratorShortWidth])) <<< normalize_half;
     end
     for (int stage = StageReciprocal + 1; stage <= StageRound; stage++) begin
       pending_q[stage] <= pending_q[stage-1];
@@ -441,21 +370,23 @@ module gfbc_reproject_transform
 
   always_comb begin
     for (int row = 0; row < NumeratorRows; row++) begin
-      quotient[row] = compress(quotient_rows[row], QuotientRows);
+      quotient[row] = carry_save_compress(quotient_rows[row], QuotientRows);
     end
   end
 
   always_ff @(posedge clk_i) begin
     for (int row = 0; row < NumeratorRows; row++) begin
-      quotient_q[row].carry <= quotient[row].carry[QuotientWidth-1:0];
-      quotient_q[row].sum   <= quotient[row].sum[QuotientWidth-1:0];
+      quotient_q[row] <= '{
+          carry: QuotientWidth'(quotient[row].carry),
+          sum: QuotientWidth'(quotient[row].sum)
+      };
     end
   end
 
   always_comb begin
     for (int row = 0; row < NumeratorRows; row++) begin
-      quotient_total[row] = add_pair('{carry: wide_t'(quotient_q[row].carry),
-                                       sum: wide_t'(quotient_q[row].sum)});
+      quotient_total[row] =
+          segmented_add(wide_t'(quotient_q[row].sum), wide_t'(quotient_q[row].carry));
     end
   end
 
@@ -570,6 +501,9 @@ module gfbc_reproject_transform
   end
   if (RowEntries * Rows > (1 << MeshAddrWidth)) begin : gen_bad_table
     $error("gfbc_reproject_transform: vertex table does not fit the entry address");
+  end
+  if (QuotientRows > ArithRows || ProductRows > ArithRows) begin : gen_bad_rows
+    $error("gfbc_reproject_transform: more product rows than the compressor takes");
   end
 
   // assertions
