@@ -85,8 +85,8 @@ Fixed numbers
      - raster beat to coordinate group
    * - ``FilterLatency``
      - 4
-     - tap select, horizontal blend, vertical blend, rounding and fill
-       select
+     - window and tap register, tap select with the horizontal blend,
+       vertical blend, rounding and fill select
    * - ``PreludeClocks``
      - 16
      - line setup to the first raster beat of the line, for two column
@@ -494,6 +494,35 @@ unit refuses a table access unless the engine is disabled in CTRL and in the
 output frame, and the transform runs only in enabled frames. An assertion in
 the top level checks it.
 
+Carry-save arithmetic
+---------------------
+
+The transform, the reciprocal, the coordinate unit and the filter take their
+sums of several operands from ``gfbc_reproject_arith_pkg``. Its functions
+work on 64-bit words. A caller zero-extends its operands and keeps the low
+bits of a result, which are exact modulo 2 to the power of its own width.
+
+.. list-table:: ``gfbc_reproject_arith_pkg`` functions
+   :header-rows: 1
+
+   * - function
+     - result
+   * - ``carry_save_compress(rows, count)``
+     - the first ``count`` of up to 28 rows reduced to a carry-save pair by
+       at most 7 levels of three-to-two compressors, grouping rows in
+       threes from row 0 and passing the rest down
+   * - ``segmented_add(sum, carry)``
+     - the sum of a pair in 8-bit segments, each segment carry passed on
+       through one gate (carry increment)
+   * - ``split_add(sum, carry, carry_in)``
+     - one part of a sum that is split over clocks, with its carry out in
+       the bit above the part
+
+Every loop in the package runs a count fixed by the package constants, so
+no operand and no change to a comparison or an index in a loop body can
+keep a loop running. Each unit checks at elaboration that its row count
+fits in 28 rows.
+
 Transform
 ---------
 
@@ -845,11 +874,25 @@ low.
      - ``pixel_t [PPC]``
      - blended pixels in clock ``t + 4``
 
-Stage 1 selects the taps. Stage 2 forms both horizontal blends in carry-save
-form. Stage 3 forms the vertical blend with its rounding constant in
-carry-save form, straight from the carry-save rows. Stage 4 adds it, with the
-high bits added both with and without the carry of the low bits, and selects
-the fill. Each blend ``a (32 - f) + b f`` is summed as
+Stage 1 registers the window words, the blend flags and the fractions of
+every lane, and eight copies of the tap positions of every lane (rows
+``row_top`` and ``row_top + row_step``, columns ``col_left`` and
+``col_left + col_step``), one for each bit of a channel value. Stage 2
+selects bit ``b`` of the four taps under copy ``b`` and forms both
+horizontal blends in carry-save form. Stage 3 forms the vertical blend with
+its rounding constant in carry-save form, straight from the carry-save rows.
+Stage 4 adds it with ``segmented_add`` and selects the fill. Each blend ``a (32 - f) + b f`` is summed as
 ``32 a + f b + f ~a + f``, so no subtraction comes before the partial
 products, and a row in carry-save form gives two terms for each of ``a`` and
 ``b``. The sums are taken modulo ``2^18``, which holds every blend exactly.
+
+The copies are there because each bit of a tap record, taken straight from
+the fetch, drove 514 selects. Since the copies can only be loaded a clock
+after the fetch presents the records, the window words wait a clock with
+them, and the tap select shares stage 2 with the horizontal blend. The
+filter latency therefore stays at 4 clocks and ``D`` is unchanged. The
+copies are kept by the ``keep`` attribute, and an assertion checks that
+every copy equals the positions registered from the tap records. The extra
+stage costs 3,264 flops at PPC 4 (2,304 window bits, 1,344 position copies
+and 132 bits of flags and fractions, less the 516 bits of the former tap
+register).

@@ -1,5 +1,6 @@
 module gfbc_reproject_filter
   import gfbc_reproject_pkg::*;
+  import gfbc_reproject_arith_pkg::*;
 #(
     parameter gfbc_reproject_cfg_t Cfg = GfbcReprojectCfgDefault
 ) (
@@ -21,35 +22,34 @@ module gfbc_reproject_filter
 
   localparam int unsigned Ppc = Cfg.pixels_per_clk;
   localparam int unsigned RowPixels = WindowWords * WordPixels;
+  localparam int unsigned RowBits = RowPixels * ChannelWidth;
+  localparam int unsigned Slices = ChannelWidth;
   localparam int unsigned Stages = FilterLatency;
-  localparam int unsigned Terms = 4 * SourceFrac + 3;
-  localparam int unsigned TermLevels = 7;
   localparam int unsigned HorizontalTerms = 1 + 2 * SourceFrac;
-  localparam int unsigned VerticalTerms = Terms;
-  localparam int unsigned VerticalLowWidth = BlendShift;
-  localparam int unsigned VerticalHighWidth = VerticalSumWidth - BlendShift;
+  localparam int unsigned VerticalTerms = 4 * SourceFrac + 3;
 
-  typedef logic [RowPixels-1:0][ChannelWidth-1:0] window_pixels_t;
+  typedef logic [RowBits-1:0] row_bits_t;
   typedef logic [VerticalSumWidth-1:0] vertical_t;
-  typedef logic [VerticalLowWidth-1:0] vertical_low_t;
-  typedef logic [VerticalHighWidth-1:0] vertical_high_t;
   typedef channel_t [Channels-1:0] channels_t;
-  typedef vertical_t [Terms-1:0] terms_t;
-
-  typedef struct packed {
-    logic     blend;
-    channel_t top_left;
-    channel_t top_right;
-    channel_t bottom_left;
-    channel_t bottom_right;
-    frac_t    frac_x;
-    frac_t    frac_y;
-  } taps_t;
 
   typedef struct packed {
     vertical_t sum;
     vertical_t carry;
   } carry_save_t;
+
+  // rows and columns of the four taps in the window
+  typedef struct packed {
+    logic [WindowRowWidth-1:0] top;
+    logic [WindowRowWidth-1:0] bottom;
+    logic [WindowColWidth-1:0] left;
+    logic [WindowColWidth-1:0] right;
+  } tap_select_t;
+
+  typedef struct packed {
+    logic  blend;
+    frac_t frac_x;
+    frac_t frac_y;
+  } weights_t;
 
   typedef struct packed {
     logic        blend;
@@ -72,87 +72,46 @@ module gfbc_reproject_filter
       .rst_no(rst_n)
   );
 
-  // pixel k of a window row is column 16 w0 + k, word w0 in the low half
-  function automatic window_pixels_t window_pixels(window_row_t row);
-    window_pixels_t pixels;
-    for (int unsigned word = 0; word < WindowWords; word++) begin
-      for (int unsigned pixel = 0; pixel < WordPixels; pixel++) begin
-        pixels[word*WordPixels+pixel] = row[word][pixel*ChannelWidth+:ChannelWidth];
-      end
-    end
-    return pixels;
-  endfunction
-
-  // three-to-two compressors, level by level, until two terms are left
-  function automatic carry_save_t compress(terms_t terms, int unsigned count);
-    terms_t level;
-    terms_t next;
-    int unsigned groups;
-    int unsigned active;
-
-    level  = terms;
-    active = count;
-    for (int unsigned step = 0; step < TermLevels; step++) begin
-      if (active > 2) begin
-        next   = '0;
-        groups = 0;
-        for (int unsigned group = 0; group < Terms / 3; group++) begin
-          if (3 * group + 2 < active) begin
-            next[2*group] = level[3*group] ^ level[3*group+1] ^ level[3*group+2];
-            next[2*group+1] = ((level[3*group] & level[3*group+1]) |
-                               (level[3*group] & level[3*group+2]) |
-                               (level[3*group+1] & level[3*group+2])) << 1;
-            groups++;
-          end
-        end
-        for (int unsigned index = 0; index < Terms; index++) begin
-          if (index >= 3 * groups && index < active) begin
-            next[index-groups] = level[index];
-          end
-        end
-        level  = next;
-        active = active - groups;
-      end
-    end
-    return '{sum: level[0], carry: level[1]};
-  endfunction
-
   // a (32 - f) + b f as 32 a + f b + f ~a + f, in carry-save form
   function automatic carry_save_t lerp_horizontal(channel_t left, channel_t right, frac_t frac);
-    terms_t    terms;
-    vertical_t near;
-    vertical_t far;
+    arith_rows_t terms;
+    arith_pair_t value;
+    vertical_t   near;
+    vertical_t   far;
 
     near = vertical_t'(left);
     far = vertical_t'(right);
     terms = '0;
-    terms[0] = (near << SourceFrac) | vertical_t'(frac);
+    terms[0] = arith_word_t'(vertical_t'((near << SourceFrac) | vertical_t'(frac)));
     for (int unsigned bit_index = 0; bit_index < SourceFrac; bit_index++) begin
       if (frac[bit_index]) begin
-        terms[1+bit_index] = far << bit_index;
-        terms[1+SourceFrac+bit_index] = ~near << bit_index;
+        terms[1+bit_index] = arith_word_t'(vertical_t'(far << bit_index));
+        terms[1+SourceFrac+bit_index] = arith_word_t'(vertical_t'(~near << bit_index));
       end
     end
-    return compress(terms, HorizontalTerms);
+    value = carry_save_compress(terms, HorizontalTerms);
+    return '{sum: vertical_t'(value.sum), carry: vertical_t'(value.carry)};
   endfunction
 
   // The same for the vertical blend, on rows still in carry-save form, so both halves of each
   // row are complemented and f is carried in twice, with the rounding constant beside it.
   function automatic carry_save_t lerp_vertical(carry_save_t top, carry_save_t bottom, frac_t frac);
-    terms_t terms;
+    arith_rows_t terms;
+    arith_pair_t value;
     terms = '0;
-    terms[0] = top.sum << SourceFrac;
-    terms[1] = top.carry << SourceFrac;
-    terms[2] = (vertical_t'(frac) << 1) | vertical_t'(1 << (BlendShift - 1));
+    terms[0] = arith_word_t'(vertical_t'(top.sum << SourceFrac));
+    terms[1] = arith_word_t'(vertical_t'(top.carry << SourceFrac));
+    terms[2] = arith_word_t'(vertical_t'((vertical_t'(frac) << 1) | vertical_t'(1 << (BlendShift - 1))));
     for (int unsigned bit_index = 0; bit_index < SourceFrac; bit_index++) begin
       if (frac[bit_index]) begin
-        terms[3+bit_index] = bottom.sum << bit_index;
-        terms[3+SourceFrac+bit_index] = bottom.carry << bit_index;
-        terms[3+2*SourceFrac+bit_index] = ~top.sum << bit_index;
-        terms[3+3*SourceFrac+bit_index] = ~top.carry << bit_index;
+        terms[3+bit_index] = arith_word_t'(vertical_t'(bottom.sum << bit_index));
+        terms[3+SourceFrac+bit_index] = arith_word_t'(vertical_t'(bottom.carry << bit_index));
+        terms[3+2*SourceFrac+bit_index] = arith_word_t'(vertical_t'(~top.sum << bit_index));
+        terms[3+3*SourceFrac+bit_index] = arith_word_t'(vertical_t'(~top.carry << bit_index));
       end
     end
-    return compress(terms, VerticalTerms);
+    value = carry_save_compress(terms, VerticalTerms);
+    return '{sum: vertical_t'(value.sum), carry: vertical_t'(value.carry)};
   endfunction
 
   // valid through the stages
@@ -166,105 +125,102 @@ module gfbc_reproject_filter
     end
   end
 
-  // tap select
-  taps_t [Channels-1:0][Ppc-1:0] taps_d;
-  taps_t [Channels-1:0][Ppc-1:0] taps_q;
-
-  always_comb begin
-    window_pixels_t top_row;
-    window_pixels_t bottom_row;
-    logic [WindowRowWidth-1:0] bottom;
-    logic [WindowColWidth-1:0] right;
-
-    for (int unsigned channel = 0; channel < Channels; channel++) begin
-      for (int unsigned lane = 0; lane < Ppc; lane++) begin
-        bottom = taps_i[channel][lane].row_top + WindowRowWidth'(taps_i[channel][lane].row_step);
-        right = taps_i[channel][lane].col_left + WindowColWidth'(taps_i[channel][lane].col_step);
-        top_row = window_pixels(windows_i[channel][taps_i[channel][lane].row_top]);
-        bottom_row = window_pixels(windows_i[channel][bottom]);
-
-        taps_d[channel][lane].blend = taps_i[channel][lane].blend;
-        taps_d[channel][lane].top_left = top_row[taps_i[channel][lane].col_left];
-        taps_d[channel][lane].top_right = top_row[right];
-        taps_d[channel][lane].bottom_left = bottom_row[taps_i[channel][lane].col_left];
-        taps_d[channel][lane].bottom_right = bottom_row[right];
-        taps_d[channel][lane].frac_x = taps_i[channel][lane].frac_x;
-        taps_d[channel][lane].frac_y = taps_i[channel][lane].frac_y;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    taps_q <= taps_d;
-  end
-
-  // horizontal blend in carry-save form
-  // The sign bit of a (32 - f) + b f is zero and the sum fits 13 bits, so the sum is formed
-  // modulo 2^13.
-  partial_rows_t [Channels-1:0][Ppc-1:0] partial_rows_d;
-  partial_rows_t [Channels-1:0][Ppc-1:0] partial_rows_q;
+  // window and tap records, a clock after the fetch
+  // Every bit plane of the tap select reads its own copy of the tap rows and columns, because
+  // each tap record bit from the fetch drove 514 selects. The keep attribute stops synthesis
+  // from merging the copies.
+  tap_select_t [Channels-1:0][Ppc-1:0] select_d;
+  tap_select_t [Slices-1:0][Channels-1:0][Ppc-1:0] select_copy_q;
+  window_t [Channels-1:0] windows_q;
+  weights_t [Channels-1:0][Ppc-1:0] weights_q;
 
   always_comb begin
     for (int unsigned channel = 0; channel < Channels; channel++) begin
       for (int unsigned lane = 0; lane < Ppc; lane++) begin
-        partial_rows_d[channel][lane].blend = taps_q[channel][lane].blend;
-        partial_rows_d[channel][lane].top = lerp_horizontal(
-          taps_q[channel][lane].top_left,
-          taps_q[channel][lane].top_right,
-          taps_q[channel][lane].frac_x
-        );
-        partial_rows_d[channel][lane].bottom = lerp_horizontal(
-          taps_q[channel][lane].bottom_left,
-          taps_q[channel][lane].bottom_right,
-          taps_q[channel][lane].frac_x
-        );
-        partial_rows_d[channel][lane].frac_y = taps_q[channel][lane].frac_y;
+        select_d[channel][lane].top = taps_i[channel][lane].row_top;
+        select_d[channel][lane].bottom =
+            taps_i[channel][lane].row_top + WindowRowWidth'(taps_i[channel][lane].row_step);
+        select_d[channel][lane].left = taps_i[channel][lane].col_left;
+        select_d[channel][lane].right =
+            taps_i[channel][lane].col_left + WindowColWidth'(taps_i[channel][lane].col_step);
       end
     end
   end
 
+  (* keep *)
   always_ff @(posedge clk_i) begin
-    partial_rows_q <= partial_rows_d;
+    for (int unsigned slice = 0; slice < Slices; slice++) begin
+      select_copy_q[slice] <= select_d;
+    end
   end
 
-  // vertical blend with the rounding constant, in carry-save form
-  partial_blend_t [Channels-1:0][Ppc-1:0] blended_d;
+  always_ff @(posedge clk_i) begin
+    windows_q <= windows_i;
+    for (int unsigned channel = 0; channel < Channels; channel++) begin
+      for (int unsigned lane = 0; lane < Ppc; lane++) begin
+        weights_q[channel][lane] <= '{
+            blend: taps_i[channel][lane].blend,
+            frac_x: taps_i[channel][lane].frac_x,
+            frac_y: taps_i[channel][lane].frac_y
+        };
+      end
+    end
+  end
+
+  // Each lane of each channel has processes of its own, because read_slang stops unrolling a
+  // process after 4,000 loop passes and the compressors of all lanes together need more.
+  partial_rows_t  [Channels-1:0][Ppc-1:0] partial_rows_q;
   partial_blend_t [Channels-1:0][Ppc-1:0] blended_q;
 
-  always_comb begin
-    for (int unsigned channel = 0; channel < Channels; channel++) begin
-      for (int unsigned lane = 0; lane < Ppc; lane++) begin
-        blended_d[channel][lane].blend = partial_rows_q[channel][lane].blend;
-        blended_d[channel][lane].value = lerp_vertical(
-          partial_rows_q[channel][lane].top,
-          partial_rows_q[channel][lane].bottom,
-          partial_rows_q[channel][lane].frac_y
+  for (genvar channel = 0; channel < Channels; channel++) begin : gen_channel
+    for (genvar lane = 0; lane < Ppc; lane++) begin : gen_lane
+      channel_t top_left;
+      channel_t top_right;
+      channel_t bottom_left;
+      channel_t bottom_right;
+
+      // tap select, bit by bit under the copies
+      always_comb begin
+        tap_select_t select;
+        row_bits_t   top_row;
+        row_bits_t   bottom_row;
+
+        for (int unsigned slice = 0; slice < Slices; slice++) begin
+          select = select_copy_q[slice][channel][lane];
+          top_row = windows_q[channel][select.top];
+          bottom_row = windows_q[channel][select.bottom];
+          top_left[slice] = top_row[ChannelWidth*select.left+slice];
+          top_right[slice] = top_row[ChannelWidth*select.right+slice];
+          bottom_left[slice] = bottom_row[ChannelWidth*select.left+slice];
+          bottom_right[slice] = bottom_row[ChannelWidth*select.right+slice];
+        end
+      end
+
+      // horizontal blend in carry-save form
+      // The sign bit of a (32 - f) + b f is zero and the sum fits 13 bits, so the sum is formed
+      // modulo 2^13.
+      always_ff @(posedge clk_i) begin
+        partial_rows_q[channel][lane] <= '{
+            blend: weights_q[channel][lane].blend,
+            top: lerp_horizontal(top_left, top_right, weights_q[channel][lane].frac_x),
+            bottom: lerp_horizontal(bottom_left, bottom_right, weights_q[channel][lane].frac_x),
+            frac_y: weights_q[channel][lane].frac_y
+        };
+      end
+
+      // vertical blend with the rounding constant, in carry-save form
+      always_ff @(posedge clk_i) begin
+        blended_q[channel][lane].blend <= partial_rows_q[channel][lane].blend;
+        blended_q[channel][lane].value <= lerp_vertical(
+            partial_rows_q[channel][lane].top,
+            partial_rows_q[channel][lane].bottom,
+            partial_rows_q[channel][lane].frac_y
         );
       end
     end
-  end
-
-  always_ff @(posedge clk_i) begin
-    blended_q <= blended_d;
   end
 
   // rounded sum and fill select
-  // The high bits are added with and without the carry of the low bits, so neither carry chain
-  // is longer than half the sum.
-  function automatic channel_t round_sum(carry_save_t value);
-    logic           carry;
-    vertical_high_t high;
-    vertical_high_t high_carried;
-
-    carry = 1'(((VerticalLowWidth + 1)'(vertical_low_t'(value.sum)) +
-                (VerticalLowWidth + 1)'(vertical_low_t'(value.carry))) >> VerticalLowWidth);
-    high = vertical_high_t'(value.sum >> VerticalLowWidth) +
-        vertical_high_t'(value.carry >> VerticalLowWidth);
-    high_carried = vertical_high_t'(value.sum >> VerticalLowWidth) +
-        vertical_high_t'(value.carry >> VerticalLowWidth) + vertical_high_t'(1);
-    return carry ? high_carried : high;
-  endfunction
-
   channels_t fill;
   pixel_t [Ppc-1:0] pixel_d;
   pixel_t [Ppc-1:0] pixel_q;
@@ -276,8 +232,10 @@ module gfbc_reproject_filter
 
     for (int unsigned lane = 0; lane < Ppc; lane++) begin
       for (int unsigned channel = 0; channel < Channels; channel++) begin
-        values[Channels-1-channel] = blended_q[channel][lane].blend ?
-            round_sum(blended_q[channel][lane].value) : fill[Channels-1-channel];
+        values[Channels-1-channel] = blended_q[channel][lane].blend ? channel_t'(segmented_add(
+          arith_word_t'(blended_q[channel][lane].value.sum),
+          arith_word_t'(blended_q[channel][lane].value.carry)
+        ) >> BlendShift) : fill[Channels-1-channel];
       end
       pixel_d[lane] = pixel_t'(values);
     end
@@ -288,6 +246,11 @@ module gfbc_reproject_filter
   end
 
   assign pixel_o = pixel_q;
+
+  // configuration checks
+  if (VerticalTerms > ArithRows) begin : gen_bad_terms
+    $error("gfbc_reproject_filter: more terms than the compressor takes");
+  end
 
   // assertions
 `ifndef SYNTHESIS
@@ -313,6 +276,10 @@ module gfbc_reproject_filter
       ));
     end
   end
+  SelectCopiesAgree :
+  assert property (@(posedge clk_i) disable iff (!rst_n) select_copy_q == {Slices{$past(
+      select_d
+  )}});
   /* verilator lint_on SYNCASYNCNET */
 `endif
 
