@@ -29,17 +29,23 @@ $(BUILD)/venv/.done:
 python: $(BUILD)/venv/.done
 
 VERIBLE_FORMAT ?= verible-verilog-format
+# The format check passes a file that it cannot parse, so every file is parsed first.
+VERIBLE_SYNTAX ?= verible-verilog-syntax
 
 # slang's useless-cast is waived because a width cast in a generic RAM or
 # FIFO is needed at some sizes and a no-op at others.
 lint:
 	@command -v $(VERIBLE_FORMAT) > /dev/null || { echo "lint: $(VERIBLE_FORMAT) not found"; exit 1; }
+	@command -v $(VERIBLE_SYNTAX) > /dev/null || { echo "lint: $(VERIBLE_SYNTAX) not found"; exit 1; }
 	@files=$$(find rtl -type f \( -name '*.sv' -o -name '*.svh' -o -name '*.v' \) | sort); \
 	test -n "$$files" || { echo "lint: no RTL files under rtl/"; exit 1; }; \
 	failed=0; \
 	for file in $$files; do \
-		$(VERIBLE_FORMAT) --verify "$$file" > /dev/null 2>&1 || \
-			{ echo "lint: $$file differs from the Verible format or does not parse"; failed=1; }; \
+		if ! $(VERIBLE_SYNTAX) "$$file" > /dev/null 2>&1; then \
+			echo "lint: $$file does not parse"; failed=1; \
+		elif ! $(VERIBLE_FORMAT) --verify "$$file" > /dev/null 2>&1; then \
+			echo "lint: $$file differs from the Verible format"; failed=1; \
+		fi; \
 	done; \
 	test $$failed -eq 0 && echo "lint: $$(echo "$$files" | wc -l) RTL files in the Verible format"
 	verilator --lint-only -Wall -f $(RTL_F) --top-module $(TOP)
