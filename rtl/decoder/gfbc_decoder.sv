@@ -72,9 +72,9 @@ module gfbc_decoder
     pixel_t fill;
   } beat_t;
 
-  timing_t                    timing_q      [        ScanLatency-1];
+  timing_t                    timing_q        [        ScanLatency-1];
   timing_t                    out_timing_q;
-  beat_t                      beat_q        [StageWord:StageSelect];
+  beat_t                      beat_q          [StageWord:StageSelect];
   word_t                      word_q;
   logic    [  WordSlices-1:0] word_load_q;
   logic    [BottomCopies-1:0] bottom_q;
@@ -82,9 +82,20 @@ module gfbc_decoder
   group_t  [       Lanes-1:0] lane_group_q;
 
   logic                       frame_live_q;
+  logic                       frame_live_d;
   logic                       line_active_q;
+  logic                       line_active_d;
   count_t                     line_q;
+  count_t                     line_d;
   count_t                     beat_count_q;
+  count_t                     beat_count_d;
+  logic                       in_frame_q;
+  logic                       handover_due_q;
+  logic                       release_due_q;
+  logic                       release_fetch_q;
+  logic                       scan_bank_q;
+  logic                       in_frame_d;
+  logic                       last_line_d;
 
   timing_t                    current;
   logic                       frame_start;
@@ -96,7 +107,6 @@ module gfbc_decoder
   logic                       release_row;
   logic                       release_fetch;
   logic    [     SizeWidth:0] row_count;
-  count_t                     row;
   column_t                    column;
   count_t                     block_column;
   logic                       column_valid;
@@ -146,39 +156,75 @@ module gfbc_decoder
   assign line_end = line_start && line_active_q && !frame_start;
   assign beat = current.de;
 
-  always_ff @(posedge clk_i or negedge rst_n) begin
-    if (!rst_n) begin
-      frame_live_q  <= 1'b0;
-      line_active_q <= 1'b0;
-      line_q        <= '0;
-      beat_count_q  <= '0;
-    end else if (frame_start) begin
-      frame_live_q  <= settings_i.enable;
-      line_active_q <= 1'b0;
-      line_q        <= '0;
-      beat_count_q  <= '0;
+  always_comb begin
+    frame_live_d  = frame_live_q;
+    line_active_d = line_active_q;
+    line_d        = line_q;
+    beat_count_d  = beat_count_q;
+    if (frame_start) begin
+      frame_live_d  = settings_i.enable;
+      line_active_d = 1'b0;
+      line_d        = '0;
+      beat_count_d  = '0;
     end else if (line_start) begin
-      line_active_q <= 1'b0;
-      beat_count_q  <= '0;
+      line_active_d = 1'b0;
+      beat_count_d  = '0;
       if (line_active_q && line_q != '1) begin
-        line_q <= line_q + count_t'(1);
+        line_d = line_q + count_t'(1);
       end
     end else if (beat) begin
-      line_active_q <= 1'b1;
+      line_active_d = 1'b1;
       if (beat_count_q != '1) begin
-        beat_count_q <= beat_count_q + count_t'(1);
+        beat_count_d = beat_count_q + count_t'(1);
       end
     end
   end
 
+  // row ownership conditions, registered a clock ahead of their use
+  // the compares against the height are formed from the next line count to keep them out of
+  // the row cache state, and use the height of this clock for the next one, which is safe
+  // because settings_i changes only in the clock of a frame start, with no beat and no line end
+  assign in_frame_d  = frame_live_d && line_d < settings_i.height;
+  assign last_line_d = line_d == settings_i.height - count_t'(1);
+  assign row_count   = ({1'b0, settings_i.height} + 1'b1) >> 1;
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      frame_live_q    <= 1'b0;
+      line_active_q   <= 1'b0;
+      line_q          <= '0;
+      beat_count_q    <= '0;
+      in_frame_q      <= 1'b0;
+      handover_due_q  <= 1'b0;
+      release_due_q   <= 1'b0;
+      release_fetch_q <= 1'b0;
+    end else begin
+      frame_live_q    <= frame_live_d;
+      line_active_q   <= line_active_d;
+      line_q          <= line_d;
+      beat_count_q    <= beat_count_d;
+      in_frame_q      <= in_frame_d;
+      handover_due_q  <= in_frame_d && !line_active_d && !line_d[0];
+      release_due_q   <= in_frame_d && line_active_d && (line_d[0] || last_line_d);
+      release_fetch_q <= {1'b0, line_d >> 1} + (SizeWidth + 1)'(2) < row_count;
+    end
+  end
+
+  // bank of the line, a copy of line_q[1] placed with the row cache
+  (* keep *)
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      scan_bank_q <= 1'b0;
+    end else begin
+      scan_bank_q <= line_d[1];
+    end
+  end
+
   // row ownership events
-  assign in_frame = frame_live_q && line_q < settings_i.height;
-  assign row = line_q >> 1;
-  assign row_count = ({1'b0, settings_i.height} + 1'b1) >> 1;
-  assign handover = beat && !line_active_q && in_frame && !line_q[0];
-  assign release_row = line_end && in_frame &&
-      (line_q[0] || line_q == settings_i.height - count_t'(1));
-  assign release_fetch = {1'b0, row} + (SizeWidth + 1)'(2) < row_count;
+  assign in_frame = in_frame_q;
+  assign handover = beat && handover_due_q;
+  assign release_row = line_end && release_due_q;
+  assign release_fetch = release_fetch_q;
 
   // beat columns
   assign column = column_t'(beat_count_q) << LaneShift;
@@ -204,7 +250,7 @@ module gfbc_decoder
       .enable_i       (settings_i.enable),
       .width_i        (settings_i.width),
       .second_row_i   (row_count > (SizeWidth + 1)'(1)),
-      .scan_bank_i    (line_q[1]),
+      .scan_bank_i    (scan_bank_q),
       .handover_i     (handover),
       .release_i      (release_row),
       .release_fetch_i(release_fetch),
@@ -326,6 +372,26 @@ module gfbc_decoder
   DecodeAligned :
   assert property (@(posedge clk_i) disable iff (!rst_n)
       decode_valid == timing_q[StageSelect-1].de);
+  SettingsOnlyAtFrameStart :
+  assert property (@(posedge clk_i) disable iff (!rst_n) frame_live_q && !frame_start |-> $stable(
+      settings_i.height
+  ));
+  InFrameAhead :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+      !frame_start |-> in_frame_q == (frame_live_q && line_q < settings_i.height));
+  HandoverAhead :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+      !frame_start |-> handover_due_q == (in_frame_q && !line_active_q && !line_q[0]));
+  ReleaseAhead :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+      !frame_start |-> release_due_q == (in_frame_q && line_active_q &&
+      (line_q[0] || line_q == settings_i.height - count_t'(1))));
+  ReleaseFetchAhead :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+      frame_live_q && !frame_start |->
+      release_fetch_q == ({1'b0, line_q >> 1} + (SizeWidth + 1)'(2) < row_count));
+  ScanBankCopy :
+  assert property (@(posedge clk_i) disable iff (!rst_n) scan_bank_q == line_q[1]);
   HandoverOnEvenLine :
   assert property (@(posedge clk_i) disable iff (!rst_n) handover |-> !line_q[0]);
   ReleaseAfterBeats :

@@ -56,16 +56,23 @@ module gfbc_decoder_cache
   word_count_t [  RowBanks-1:0] count_d;
   mem_addr_t   [  RowBanks-1:0] base_q;
   mem_addr_t   [  RowBanks-1:0] base_d;
+  mem_addr_t   [  RowBanks-1:0] next_base_q;
   logic        [  RowBanks-1:0] pending_q;
   logic        [  RowBanks-1:0] pending_d;
   logic        [  RowBanks-1:0] taken_q;
   logic        [  RowBanks-1:0] taken_d;
   logic        [  RowBanks-1:0] stale_q;
   logic        [  RowBanks-1:0] stale_d;
+  logic        [  RowBanks-1:0] incomplete_q;
+  logic        [  RowBanks-1:0] incomplete_d;
   word_count_t                  blocks_q;
+  word_count_t                  last_word_q;
+  logic                         older_bank_q;
+  logic                         older_bank_d;
 
   logic                         data_valid_q;
   fetch_data_t                  data_q;
+  word_count_t                  data_count_q;
 
   logic                         fetch_valid_q;
   fetch_cmd_t                   fetch_q;
@@ -102,8 +109,10 @@ module gfbc_decoder_cache
   end
 
   // no load enable, data_valid_q alone decides a bank write
+  // the count after a word is formed here, so that a write only selects it
   always_ff @(posedge clk_i) begin
-    data_q <= data_i;
+    data_q       <= data_i;
+    data_count_q <= data_i.word + word_count_t'(1);
   end
 
   // scan side events
@@ -112,7 +121,7 @@ module gfbc_decoder_cache
       handover[bank] = handover_i && scan_bank_i == bank[0];
       release_bank[bank] = release_i && scan_bank_i == bank[0];
       read[bank] = read_i && scan_bank_i == bank[0];
-      incomplete[bank] = count_q[bank] < blocks_q;
+      incomplete[bank] = incomplete_q[bank];
       abandon[bank] = frame_start_i || (handover[bank] && incomplete[bank]);
     end
   end
@@ -135,7 +144,7 @@ module gfbc_decoder_cache
   // rows go out in order, and a bank held back by its own cancel also holds back the other
   always_comb begin
     if (&pending_q) begin
-      load_bank = base_q[1] < base_q[0];
+      load_bank = older_bank_q;
     end else begin
       load_bank = pending_q[1];
     end
@@ -151,13 +160,17 @@ module gfbc_decoder_cache
   end
 
   // bank state
+  // a bank is incomplete while its count is below BPR, kept as a flag so that no compare of the
+  // count stands in front of the writes, and the older row is the one released less recently
   always_comb begin
-    state_d   = state_q;
-    count_d   = count_q;
-    base_d    = base_q;
-    pending_d = pending_q;
-    taken_d   = taken_q;
-    stale_d   = stale_q;
+    state_d      = state_q;
+    count_d      = count_q;
+    base_d       = base_q;
+    pending_d    = pending_q;
+    taken_d      = taken_q;
+    stale_d      = stale_q;
+    incomplete_d = incomplete_q;
+    older_bank_d = older_bank_q;
 
     for (int bank = 0; bank < RowBanks; bank++) begin
       if (stale_cancel[bank]) begin
@@ -174,7 +187,8 @@ module gfbc_decoder_cache
         pending_d[bank] = 1'b0;
       end
       if (write[bank]) begin
-        count_d[bank] = count_q[bank] + word_count_t'(1);
+        count_d[bank] = data_count_q;
+        incomplete_d[bank] = count_q[bank] != last_word_q;
       end
 
       if (frame_start_i) begin
@@ -186,8 +200,10 @@ module gfbc_decoder_cache
           pending_d[bank] = 1'b0;
         end
         count_d[bank] = '0;
-        base_d[bank]  = bank == 0 ? '0 : RowStep;
+        base_d[bank] = bank == 0 ? '0 : RowStep;
         taken_d[bank] = 1'b0;
+        incomplete_d[bank] = frame_blocks != '0;
+        older_bank_d = 1'b0;
       end else if (handover[bank]) begin
         state_d[bank] = BankScan;
         if (abandon[bank]) begin
@@ -197,30 +213,51 @@ module gfbc_decoder_cache
         state_d[bank]   = release_fetch_i ? BankFill : BankFree;
         pending_d[bank] = release_fetch_i;
         count_d[bank]   = '0;
-        base_d[bank]    = base_q[bank] + PairStep;
+        base_d[bank]    = next_base_q[bank];
         taken_d[bank]   = 1'b0;
+        incomplete_d[bank] = blocks_q != '0;
+        older_bank_d = !bank[0];
       end
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q   <= {RowBanks{BankFree}};
-      count_q   <= '0;
-      base_q    <= '0;
-      pending_q <= '0;
-      taken_q   <= '0;
-      stale_q   <= '0;
-      blocks_q  <= '0;
+      state_q      <= {RowBanks{BankFree}};
+      count_q      <= '0;
+      base_q       <= '0;
+      pending_q    <= '0;
+      taken_q      <= '0;
+      stale_q      <= '0;
+      incomplete_q <= '0;
+      older_bank_q <= 1'b0;
+      blocks_q     <= '0;
+      last_word_q  <= '1;
     end else begin
-      state_q   <= state_d;
-      count_q   <= count_d;
-      base_q    <= base_d;
-      pending_q <= pending_d;
-      taken_q   <= taken_d;
-      stale_q   <= stale_d;
+      state_q      <= state_d;
+      count_q      <= count_d;
+      base_q       <= base_d;
+      pending_q    <= pending_d;
+      taken_q      <= taken_d;
+      stale_q      <= stale_d;
+      incomplete_q <= incomplete_d;
+      older_bank_q <= older_bank_d;
       if (frame_start_i) begin
-        blocks_q <= frame_blocks;
+        blocks_q    <= frame_blocks;
+        last_word_q <= frame_blocks - word_count_t'(1);
+      end
+    end
+  end
+
+  // base of the next row of each bank, formed a clock ahead from the registered base
+  // a bank's base is stable in the clock before its release, because a release follows a line
+  // with beats and so never comes in the clock after a frame start or after another release
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      next_base_q <= '0;
+    end else begin
+      for (int bank = 0; bank < RowBanks; bank++) begin
+        next_base_q[bank] <= base_q[bank] + PairStep;
       end
     end
   end
@@ -321,6 +358,15 @@ module gfbc_decoder_cache
     PendingOnlyWhileFilling :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         pending_q[bank] |-> state_q[bank] == BankFill);
+    NextBaseOnRelease :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        release_bank[bank] |-> next_base_q[bank] == base_q[bank] + PairStep);
+    CountAfterWrite :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        write[bank] |-> data_count_q == count_q[bank] + word_count_t'(1));
+    IncompleteFlag :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        incomplete_q[bank] == (count_q[bank] < blocks_q));
     TakenOnlyWhileNotFree :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         taken_q[bank] |-> state_q[bank] != BankFree);
@@ -337,6 +383,10 @@ module gfbc_decoder_cache
   assert property (@(posedge clk_i) disable iff (!rst_ni) fetch_valid_o |-> fetch_o.count != '0);
   ReadInRow :
   assert property (@(posedge clk_i) disable iff (!rst_ni) read_i |-> 32'(column_i) < Pitch);
+  OlderBankByBase :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) older_bank_q == (base_q[1] < base_q[0]));
+  LastWordOfRow :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) last_word_q == blocks_q - word_count_t'(1));
   ReadBankCopiesAgree :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       read_bank_q == {WordSlices{read_bank_q[0]}});
