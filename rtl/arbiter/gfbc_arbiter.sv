@@ -56,6 +56,8 @@ module gfbc_arbiter
 
   logic request_valid_q;
   logic request_write_q;
+  logic port_valid_q;
+  logic port_write_q;
   mem_addr_t request_addr_q;
   word_t request_wdata_q;
   logic [WordSlices-1:0] wdata_idle_q;
@@ -67,6 +69,9 @@ module gfbc_arbiter
   logic request_taken;
   logic request_free;
   logic read_taken;
+  logic read_ready;
+  logic next_valid;
+  logic next_write;
 
   logic fifo_push;
   logic fifo_pop;
@@ -84,6 +89,11 @@ module gfbc_arbiter
 
   fetch_slot_t [RowBanks-1:0] slot_q;
   fetch_slot_t [RowBanks-1:0] slot_d;
+  fetch_slot_t [RowBanks-1:0] slot;
+  logic [RowBanks-1:0] advance_q;
+  logic [RowBanks-1:0] advance_d;
+  logic [RowBanks-1:0] last_read_q;
+  logic [RowBanks-1:0] issue_now;
   logic [RowBanks-1:0] issuable;
   logic first_bank_q;
   logic first_bank_d;
@@ -141,14 +151,34 @@ module gfbc_arbiter
   assign overrun_o = overrun_q;
 
   // fetch slots
+  // A read loaded into the request register advances its slot one clock later, through
+  // advance_q, so that ready reaches two flops here instead of every slot field. The slot
+  // view below is the slot as if it had advanced at once, and every decision reads it.
   always_comb begin
     for (int bank = 0; bank < RowBanks; bank++) begin
-      issuable[bank] = slot_q[bank].active && !cancel_i[bank];
+      slot[bank] = slot_q[bank];
+      if (advance_q[bank]) begin
+        slot[bank].addr = slot_q[bank].addr + mem_addr_t'(1);
+        slot[bank].word = slot_q[bank].word + word_index_t'(1);
+        slot[bank].remaining = slot_q[bank].remaining - word_index_t'(1);
+        if (last_read_q[bank]) begin
+          slot[bank].active = 1'b0;
+        end
+      end
+      issuable[bank] = slot[bank].active && !cancel_i[bank];
     end
   end
 
   assign issue_bank = issuable[1] && (!issuable[0] || first_bank_q);
-  assign read_load  = request_free && fifo_empty && !write_valid_i && |issuable;
+  assign read_ready = fifo_empty && !write_valid_i && |issuable;
+  assign read_load  = request_free && read_ready;
+
+  always_comb begin
+    for (int bank = 0; bank < RowBanks; bank++) begin
+      issue_now[bank] = read_ready && issue_bank == 1'(bank);
+      advance_d[bank] = request_free && issue_now[bank];
+    end
+  end
 
   // command port, closed in reset and in the first clock after it
   always_ff @(posedge clk_i or negedge rst_n) begin
@@ -159,22 +189,15 @@ module gfbc_arbiter
     end
   end
 
-  assign fetch_ready_o = fetch_open_q && (!slot_q[fetch_i.bank].active || cancel_i[fetch_i.bank]);
+  assign fetch_ready_o = fetch_open_q && (!slot[fetch_i.bank].active || cancel_i[fetch_i.bank]);
   assign fetch_accept  = fetch_valid_i && fetch_ready_o;
 
+  // a slot that issues in this clock is neither cancelled nor given a command in it
   always_comb begin
     for (int bank = 0; bank < RowBanks; bank++) begin
-      slot_d[bank] = slot_q[bank];
+      slot_d[bank] = slot[bank];
       if (cancel_i[bank]) begin
         slot_d[bank].active = 1'b0;
-      end
-      if (read_load && issue_bank == 1'(bank)) begin
-        slot_d[bank].addr = slot_q[bank].addr + mem_addr_t'(1);
-        slot_d[bank].word = slot_q[bank].word + word_index_t'(1);
-        slot_d[bank].remaining = slot_q[bank].remaining - word_index_t'(1);
-        if (slot_q[bank].remaining == word_index_t'(1)) begin
-          slot_d[bank].active = 1'b0;
-        end
       end
       if (fetch_accept && fetch_i.bank == 1'(bank)) begin
         slot_d[bank].active = fetch_i.count != '0;
@@ -186,6 +209,8 @@ module gfbc_arbiter
   end
 
   // older command issues first
+  // the other slot is taken before a read of this clock, which differs only when that read is
+  // its last one, and then the flag is not read before the next command rewrites it
   always_comb begin
     first_bank_d = first_bank_q;
     if (fetch_accept) begin
@@ -196,30 +221,56 @@ module gfbc_arbiter
   always_ff @(posedge clk_i or negedge rst_n) begin
     if (!rst_n) begin
       slot_q <= '0;
+      last_read_q <= '0;
       first_bank_q <= 1'b0;
     end else begin
       slot_q <= slot_d;
+      for (int bank = 0; bank < RowBanks; bank++) begin
+        last_read_q[bank] <= slot_d[bank].remaining == word_index_t'(1);
+      end
       first_bank_q <= first_bank_d;
     end
   end
 
-  // request valid and write
-  // rst_ni clears these directly to withdraw the request in the clock it falls, and they stay
-  // clear until the reset stage releases
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      request_valid_q <= 1'b0;
-      request_write_q <= 1'b0;
-    end else if (!rst_n) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      advance_q <= '0;
+    end else begin
+      advance_q <= advance_d;
+    end
+  end
+
+  // request register
+  // the next request is chosen without ready, which then only selects between it and the
+  // request held
+  assign next_valid = write_waiting || read_ready;
+  assign next_write = write_waiting || (!read_ready && request_write_q);
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       request_valid_q <= 1'b0;
       request_write_q <= 1'b0;
     end else if (request_free) begin
-      request_valid_q <= fifo_pop || read_load;
-      if (fifo_pop) begin
-        request_write_q <= 1'b1;
-      end else if (read_load) begin
-        request_write_q <= 1'b0;
-      end
+      request_valid_q <= next_valid;
+      request_write_q <= next_write;
+    end
+  end
+
+  // port copies of valid and write
+  // rst_ni clears these directly to withdraw the request in the clock it falls, and they stay
+  // clear until the reset stage releases. They drive the port alone, because the copies above
+  // feed the handshake and would load the path from the asynchronous clear to the port.
+  (* keep *)
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      port_valid_q <= 1'b0;
+      port_write_q <= 1'b0;
+    end else if (!rst_n) begin
+      port_valid_q <= 1'b0;
+      port_write_q <= 1'b0;
+    end else if (request_free) begin
+      port_valid_q <= next_valid;
+      port_write_q <= next_write;
     end
   end
 
@@ -231,12 +282,12 @@ module gfbc_arbiter
       read_word_q <= '0;
       read_dropped_q <= 1'b0;
     end else if (request_free) begin
-      if (fifo_pop) begin
+      if (write_waiting) begin
         request_addr_q <= fifo_head.addr;
-      end else if (read_load) begin
-        request_addr_q <= slot_q[issue_bank].addr;
+      end else if (read_ready) begin
+        request_addr_q <= slot[issue_bank].addr;
         read_bank_q <= issue_bank;
-        read_word_q <= slot_q[issue_bank].word;
+        read_word_q <= slot[issue_bank].word;
         read_dropped_q <= 1'b0;
       end
     end else if (!request_write_q && cancel_i[read_bank_q]) begin
@@ -255,7 +306,7 @@ module gfbc_arbiter
       if (!rst_n) begin
         wdata_idle_q[slice] <= 1'b1;
       end else if (request_free) begin
-        wdata_idle_q[slice] <= !(fifo_pop || read_load);
+        wdata_idle_q[slice] <= !next_valid;
       end
     end
 
@@ -270,8 +321,8 @@ module gfbc_arbiter
 
   always_comb begin
     mem_req_o = '0;
-    mem_req_o.valid = request_valid_q;
-    mem_req_o.write = request_write_q;
+    mem_req_o.valid = port_valid_q;
+    mem_req_o.write = port_write_q;
     mem_req_o.addr = request_addr_q;
     mem_req_o.wdata = request_wdata_q;
   end
@@ -342,10 +393,17 @@ module gfbc_arbiter
 
   FetchOnFreeSlot :
   assert property (@(posedge clk_i) disable iff (!rst_n)
-    fetch_accept |-> !slot_q[fetch_i.bank].active || cancel_i[fetch_i.bank]);
+    fetch_accept |-> !slot[fetch_i.bank].active || cancel_i[fetch_i.bank]);
 
   NoReadFromCancelledBank :
   assert property (@(posedge clk_i) disable iff (!rst_n) read_load |-> !cancel_i[issue_bank]);
+
+  PortCopiesAgree :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+    mem_req_o.valid == request_valid_q && mem_req_o.write == request_write_q);
+
+  AdvanceOneBank :
+  assert property (@(posedge clk_i) disable iff (!rst_n) !(&advance_q));
 
   RequestIdleInReset :
   assert property (@(posedge clk_i) !rst_ni || !rst_n |-> !mem_req_o.valid);
@@ -367,7 +425,12 @@ module gfbc_arbiter
   for (genvar bank = 0; bank < RowBanks; bank++) begin : gen_slot_checks
     ActiveSlotHasReads :
     assert property (@(posedge clk_i) disable iff (!rst_n)
-      slot_q[bank].active |-> slot_q[bank].remaining != '0);
+      slot[bank].active |-> slot[bank].remaining != '0);
+    LastReadFlag :
+    assert property (@(posedge clk_i) disable iff (!rst_n)
+      last_read_q[bank] == (slot_q[bank].remaining == word_index_t'(1)));
+    AdvanceOnlyActive :
+    assert property (@(posedge clk_i) disable iff (!rst_n) advance_q[bank] |-> slot_q[bank].active);
   end
 
   // reference of the drop rule, from the port view of each read
