@@ -91,9 +91,13 @@ the 12.5 ns period are given to the input) and drives only these flip-flops:
 
 - the FIFO pointers, count, read selects and the copies of its empty flag;
 - the valid, write, address and read record fields of the request register,
-  and the idle flag copies of its write data slices;
-- the fetch slots and ``first_bank_q``, the flag that marks the older command;
+  its port copies of valid and write, and the idle flag copies of its write
+  data slices;
+- the two slot advance flags (``advance_q``);
 - the first read tracking stage.
+
+The next request is chosen without ``ready``, so outside the FIFO ``ready``
+only decides whether the request register loads it or holds its request.
 
 The write data field of the request register loads
 in four slices of 32 bits. Each slice has its own copy of the FIFO pop, formed
@@ -128,6 +132,13 @@ it is held unchanged until taken, while later words wait in the FIFO behind
 it. The write data field is loaded only for writes and keeps its old value
 while a read is presented. Reset clears ``valid`` at once, so a presented
 request is withdrawn and is not a transfer.
+
+The valid and write bits of ``mem_req_o`` come from port copies that drive
+nothing but the port. ``rst_ni`` clears them directly, and they stay clear
+until the reset stage releases. The copies inside the unit feed the handshake
+and are cleared through the reset stage. The port copies are written by their
+own block with the ``keep`` attribute, and an assertion checks that both
+copies agree.
 
 Write latency
 ~~~~~~~~~~~~~
@@ -165,6 +176,18 @@ command three clocks after a scan VSYNC at the earliest, and so never in that
 clock.
 The slot goes idle in the clock its last read is presented. A command with a
 count of zero is accepted and issues nothing.
+
+The slot registers follow a loaded read one clock late, to keep ``ready`` away
+from them. A read loaded into the request register sets the advance flag of
+its bank, and in the next clock every decision reads the slot through a view
+that adds one to the address and the word index, subtracts one from the
+remaining count and clears the active flag after the last read. The view is
+the slot state that an immediate update would hold, and the slot registers
+take the view at the end of that clock. The flag of the last read,
+``last_read_q``, is registered with the slot, so the view needs no compare.
+The older command flag is formed from the slot before the read of the same
+clock. This differs only when that read is the other slot's last one, and the
+flag is not read again before the next command rewrites it.
 
 When both slots hold reads, the older command issues first. The decoder can
 therefore issue rows 0 and 1 back to back after a scan VSYNC, and row 1

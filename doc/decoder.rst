@@ -90,6 +90,33 @@ The line counter counts active lines from zero. It advances at an HSYNC rising
 edge only when the line just ended had beats, and saturates. The beat counter
 restarts at every line start and also saturates.
 
+The conditions that the row cache acts on are registered one clock ahead of
+their use, from the next values of the frame enable, the line counter and the
+line activity flag. The flags are listed below. A handover is then a beat
+with the handover flag set, and a release is a line end with the release flag
+set, so the compares against H never stand in front of the row cache state.
+The flags take the height of the next clock from the current one. This is
+exact because ``settings_i`` changes only in the clock in which the decoder
+sees the VSYNC edge, and no beat and no line end can fall in that clock. An
+assertion checks that the height does not change in any other clock of a live
+frame.
+
+.. list-table::
+   :header-rows: 1
+
+   * - flag
+     - set for line ``y`` when
+   * - ``in_frame_q``
+     - the frame is live and ``y < H``
+   * - ``handover_due_q``
+     - in frame, ``y`` even and the line has had no beat yet
+   * - ``release_due_q``
+     - in frame, the line has had a beat, and ``y`` is odd or ``y = H - 1``
+   * - ``release_fetch_q``
+     - ``floor(y / 2) + 2 < BR``
+   * - ``scan_bank_q``
+     - bit 1 of ``y``, a copy of the line counter bit placed with the row cache
+
 Row cache
 ---------
 
@@ -143,10 +170,31 @@ taken the bank is cancelled once more in the following clock.
 
 Arriving words are registered for one clock before they are written. The word
 register has no load enable, and the registered valid alone decides whether the
-word is written. A word is written at its word index only while the bank is in
+word is written. The word index plus one is registered beside the word and
+becomes the bank's count when the word is written, so no incrementer stands
+behind the write decision. A word is written at its word index only while the bank is in
 fill, its current command has been taken, and fewer than BPR words have
 arrived. The count of arrived words per bank is kept, and the words below the
 count are valid because words arrive in order.
+
+Three more registers keep compares out of the bank state, and assertions check
+each against the compare it replaces:
+
+.. list-table::
+   :header-rows: 1
+
+   * - register
+     - holds
+   * - ``incomplete_q``
+     - per bank, count below BPR, updated with the count from a compare of the
+       count with ``BPR - 1``
+   * - ``older_bank_q``
+     - the bank of the older row, which is bank 0 after a scan VSYNC and the
+       other bank after each release
+   * - ``next_base_q``
+     - per bank, the base plus ``2 * PITCH``, formed in every clock from the
+       registered base. A bank is never released in the clock after its base
+       changed, because a release ends a line with beats.
 
 Handover and underrun
 ~~~~~~~~~~~~~~~~~~~~~

@@ -258,8 +258,8 @@ module gfbc_arbiter
 
   // port copies of valid and write
   // rst_ni clears these directly to withdraw the request in the clock it falls, and they stay
-  // clear until the reset stage releases. They drive the port alone, because the copies above
-  // feed the handshake and would load the path from the asynchronous clear to the port.
+  // clear until the reset stage releases. A held request is taken from the copies above, so
+  // that the port flops drive nothing but the port, not even their own hold.
   (* keep *)
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -268,9 +268,9 @@ module gfbc_arbiter
     end else if (!rst_n) begin
       port_valid_q <= 1'b0;
       port_write_q <= 1'b0;
-    end else if (request_free) begin
-      port_valid_q <= next_valid;
-      port_write_q <= next_write;
+    end else begin
+      port_valid_q <= request_free ? next_valid : request_valid_q;
+      port_write_q <= request_free ? next_write : request_write_q;
     end
   end
 

@@ -188,6 +188,8 @@ module gfbc_decoder
   assign last_line_d = line_d == settings_i.height - count_t'(1);
   assign row_count   = ({1'b0, settings_i.height} + 1'b1) >> 1;
 
+  // keep, as on the copy of line_q[1] below, so that synthesis merges neither into the other
+  (* keep *)
   always_ff @(posedge clk_i or negedge rst_n) begin
     if (!rst_n) begin
       frame_live_q    <= 1'b0;
@@ -249,7 +251,7 @@ module gfbc_decoder
       .frame_start_i  (frame_start),
       .enable_i       (settings_i.enable),
       .width_i        (settings_i.width),
-      .second_row_i   (row_count > (SizeWidth + 1)'(1)),
+      .second_row_i   (settings_i.height > count_t'(2)),
       .scan_bank_i    (scan_bank_q),
       .handover_i     (handover),
       .release_i      (release_row),
