@@ -83,6 +83,7 @@ module gfbc_decoder_cache
   logic        [  RowBanks-1:0] handover;
   logic        [  RowBanks-1:0] release_bank;
   logic        [  RowBanks-1:0] incomplete;
+  logic        [  RowBanks-1:0] stored;
   logic        [  RowBanks-1:0] abandon;
   logic        [  RowBanks-1:0] presented;
   logic        [  RowBanks-1:0] stale_cancel;
@@ -126,7 +127,13 @@ module gfbc_decoder_cache
     end
   end
 
-  assign column_valid_o = column_i < SizeWidth'(count_q[scan_bank_i]);
+  always_comb begin
+    for (int bank = 0; bank < RowBanks; bank++) begin
+      stored[bank] = column_i < SizeWidth'(count_q[bank]);
+    end
+  end
+
+  assign column_valid_o = stored[scan_bank_i];
 
   // fetch commands and cancels
   assign fetch_accept = fetch_valid_q && fetch_ready_i;
