@@ -151,9 +151,9 @@ module gfbc_arbiter
   assign overrun_o = overrun_q;
 
   // fetch slots
-  // A read loaded into the request register advances its slot one clock later, through
-  // advance_q, so that ready reaches two flops here instead of every slot field. The slot
-  // view below is the slot as if it had advanced at once, and every decision reads it.
+  // a read loaded into the request register advances its slot one clock later through
+  // advance_q, so ready reaches two flops here instead of every slot field, and every decision
+  // reads the view below, which is the slot as if it had advanced at once
   always_comb begin
     for (int bank = 0; bank < RowBanks; bank++) begin
       slot[bank] = slot_q[bank];
@@ -258,8 +258,8 @@ module gfbc_arbiter
 
   // port copies of valid and write
   // rst_ni clears these directly to withdraw the request in the clock it falls, and they stay
-  // clear until the reset stage releases. A held request is taken from the copies above, so
-  // that the port flops drive nothing but the port, not even their own hold.
+  // clear until the reset stage releases, and a held request is taken from the copies above, so
+  // the port flops drive nothing but the port, not even their own hold
   (* keep *)
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
