@@ -68,12 +68,10 @@ module gfbc_reproject_fetch_channel
     logic  word0_odd;
   } place_index_t;
 
-  // lane after the window is known
+  // lane after the window is known, blend set for a blended lane
   typedef struct packed {
     tap_lane_t tap;
-    logic blended;
     logic in_window;
-    cover_t words_used;
   } lane_record_t;
 
   // window decision
@@ -82,20 +80,25 @@ module gfbc_reproject_fetch_channel
   place_index_t index_in;
   lane_record_t [Ppc-1:0] record_in;
   tap_lane_t [Ppc-1:0] record_taps;
-  logic [Ppc-1:0] record_blended;
   logic [Ppc-1:0] record_in_window;
-  cover_t [Ppc-1:0] record_words_used;
 
   // update pipeline
+  // After the first stage a lane keeps only its tap record, whose blend bit marks a blended lane
+  // inside the window, and the group keeps one bit for a blended lane outside it. The words a
+  // lane uses are decoded from its tap record in the stage before the slot update.
   flags_t [LineStages-1:0] flags_q;
   place_t [LineStages-1:0] place_q;
   place_index_t [LineStages-1:0] index_q;
-  lane_record_t [LineStages-1:0][Ppc-1:0] record_q;
+  lane_record_t [Ppc-1:0] record_q;
+  tap_lane_t [LineStages-1:1][Ppc-1:0] tap_q;
+  logic [LineStages-1:1] outside_q;
+  tap_lane_t [Ppc-1:0] tap_first;
+  logic outside_first;
+  cover_t [Ppc-1:0] words_used_q;
 
   // reads
   request_t [RowBanks-1:0] request;
   bank_addr_t [RowBanks-1:0][Requests-1:0] request_addr;
-  request_t [RowBanks-1:0] request_parity;
   request_t [RowBanks-1:0] grant;
   logic [RowBanks-1:0] issue;
   word_t [RowBanks-1:0][Parities-1:0] queue_head;
@@ -120,25 +123,45 @@ module gfbc_reproject_fetch_channel
   logic late_d;
   logic late_q;
 
+  // window words that the taps of a lane fall in, which the blend bit and the fractions do not
+  // change
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic cover_t words_used(tap_lane_t tap);
+    cover_t used;
+    logic [WindowRowWidth-1:0] row_high;
+    logic word_low;
+    logic word_high;
+    row_high  = tap.row_top + WindowRowWidth'(tap.row_step);
+    word_low  = tap.col_left[WordShift];
+    word_high = tap.col_left[WordShift] ^ (tap.col_step && &tap.col_left[WordShift-1:0]);
+    for (int row = 0; row < WindowRows; row++) begin
+      for (int word = 0; word < WindowWords; word++) begin
+        used[row][word] =
+            (tap.row_top == WindowRowWidth'(row) || row_high == WindowRowWidth'(row)) &&
+            (word_low == 1'(word) || word_high == 1'(word));
+      end
+    end
+    return used;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // window placement and slot updates, clocks t to t + 3
   gfbc_reproject_fetch_window #(
       .Cfg(Cfg)
   ) u_window (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .group_i     (group_i),
-      .lanes_i     (lanes_i),
-      .valid_o     (flags_in.valid),
-      .write_o     (flags_in.write),
-      .need_o      (flags_in.need),
-      .slot_o      (place_in.slot),
-      .word_o      (place_in.word),
-      .top_bank_o  (index_in.top_bank),
-      .word0_odd_o (index_in.word0_odd),
-      .taps_o      (record_taps),
-      .blended_o   (record_blended),
-      .in_window_o (record_in_window),
-      .words_used_o(record_words_used)
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .group_i    (group_i),
+      .lanes_i    (lanes_i),
+      .valid_o    (flags_in.valid),
+      .write_o    (flags_in.write),
+      .need_o     (flags_in.need),
+      .slot_o     (place_in.slot),
+      .word_o     (place_in.word),
+      .top_bank_o (index_in.top_bank),
+      .word0_odd_o(index_in.word0_odd),
+      .taps_o     (record_taps),
+      .in_window_o(record_in_window)
   );
 
   // the issued bits of a new update start clear
@@ -146,9 +169,7 @@ module gfbc_reproject_fetch_channel
 
   for (genvar lane = 0; lane < Ppc; lane++) begin : gen_record
     assign record_in[lane].tap = record_taps[lane];
-    assign record_in[lane].blended = record_blended[lane];
     assign record_in[lane].in_window = record_in_window[lane];
-    assign record_in[lane].words_used = record_words_used[lane];
   end
 
   // update pipeline, control bits reset and addresses read only where they are set
@@ -177,12 +198,30 @@ module gfbc_reproject_fetch_channel
     end
   end
 
+  // lane records after the first stage
+  always_comb begin
+    outside_first = 1'b0;
+    for (int lane = 0; lane < Ppc; lane++) begin
+      tap_first[lane] = record_q[lane].tap;
+      tap_first[lane].blend = record_q[lane].tap.blend && record_q[lane].in_window;
+      outside_first = outside_first || (record_q[lane].tap.blend && !record_q[lane].in_window);
+    end
+  end
+
   always_ff @(posedge clk_i) begin
-    place_q[0]  <= place_in;
-    record_q[0] <= record_in;
+    place_q[0] <= place_in;
+    record_q <= record_in;
+    tap_q[1] <= tap_first;
+    outside_q[1] <= outside_first;
     for (int stage = 1; stage < LineStages; stage++) begin
-      place_q[stage]  <= place_q[stage-1];
-      record_q[stage] <= record_q[stage-1];
+      place_q[stage] <= place_q[stage-1];
+    end
+    for (int stage = 2; stage < LineStages; stage++) begin
+      tap_q[stage] <= tap_q[stage-1];
+      outside_q[stage] <= outside_q[stage-1];
+    end
+    for (int lane = 0; lane < Ppc; lane++) begin
+      words_used_q[lane] <= words_used(tap_q[ApplyStage-1][lane]);
     end
   end
 
@@ -190,7 +229,6 @@ module gfbc_reproject_fetch_channel
   always_comb begin
     request = '0;
     request_addr = '0;
-    request_parity = '0;
     for (int bank = 0; bank < RowBanks; bank++) begin
       for (int stage = 1; stage < IssueStages; stage++) begin
         for (int order = 0; order < Parities; order++) begin
@@ -201,7 +239,6 @@ module gfbc_reproject_fetch_channel
           request_addr[bank][index] = bank_addr_t'({
             place_q[stage-1].slot[bank], place_q[stage-1].word[order]
           });
-          request_parity[bank][index] = index_q[stage-1].word0_odd ^ 1'(order);
         end
       end
     end
@@ -212,18 +249,19 @@ module gfbc_reproject_fetch_channel
     gfbc_reproject_fetch_bank #(
         .Requests(Requests)
     ) u_bank (
-        .clk_i    (clk_i),
-        .rst_ni   (rst_ni),
-        .request_i(request[bank]),
-        .addr_i   (request_addr[bank]),
-        .parity_i (request_parity[bank]),
-        .grant_o  (grant[bank]),
-        .issue_o  (issue[bank]),
-        .read_o   (read_o[bank]),
-        .data_i   (data_i[bank]),
-        .forced_i (forced_i[bank]),
-        .pop_i    (apply_pop[bank]),
-        .head_o   (queue_head[bank])
+        .clk_i            (clk_i),
+        .rst_ni           (rst_ni),
+        .request_i        (request[bank]),
+        .addr_i           (request_addr[bank]),
+        .grant_o          (grant[bank]),
+        .issue_o          (issue[bank]),
+        .read_o           (read_o[bank]),
+        .data_i           (data_i[bank]),
+        .forced_i         (forced_i[bank]),
+        .pop_i            (apply_pop[bank]),
+        .pop_next_i       (pop_next[bank]),
+        .low_parity_next_i(index_q[ApplyStage-1].word0_odd),
+        .head_o           (queue_head[bank])
     );
   end
 
@@ -307,18 +345,15 @@ module gfbc_reproject_fetch_channel
       end
     end
 
-    window_error_d = 1'b0;
     late_d = 1'b0;
     for (int lane = 0; lane < Ppc; lane++) begin
-      lane_record_t record;
       logic ready;
-      record = record_q[ApplyStage][lane];
-      ready = (record.words_used & ~window_present) == '0;
-      taps_d[lane] = record.tap;
-      taps_d[lane].blend = flags_q[ApplyStage].valid && record.blended && record.in_window && ready;
-      window_error_d = window_error_d || (record.blended && !record.in_window);
-      late_d = late_d || (record.blended && record.in_window && !ready);
+      ready = (words_used_q[lane] & ~window_present) == '0;
+      taps_d[lane] = tap_q[ApplyStage][lane];
+      taps_d[lane].blend = flags_q[ApplyStage].valid && tap_q[ApplyStage][lane].blend && ready;
+      late_d = late_d || (tap_q[ApplyStage][lane].blend && !ready);
     end
+    window_error_d = outside_q[ApplyStage];
     window_error_d = window_error_d && flags_q[ApplyStage].valid;
     late_d = late_d && flags_q[ApplyStage].valid;
   end
@@ -353,8 +388,7 @@ module gfbc_reproject_fetch_channel
   for (genvar lane = 0; lane < Ppc; lane++) begin : gen_lane_checks
     BlendedWordsPresentOrLate :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      flags_q[ApplyStage].valid && record_q[ApplyStage][lane].blended &&
-        record_q[ApplyStage][lane].in_window |=> taps_o[lane].blend || late_o);
+      flags_q[ApplyStage].valid && tap_q[ApplyStage][lane].blend |=> taps_o[lane].blend || late_o);
 
     BlendOnlyInsideWindow :
     assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -21,11 +21,9 @@ module gfbc_reproject_fetch_window
     output logic [BankSelWidth-1:0]                                       top_bank_o,
     output logic                                                          word0_odd_o,
 
-    // lane records relative to the window
-    output tap_lane_t [Cfg.pixels_per_clk-1:0]                                  taps_o,
-    output logic      [Cfg.pixels_per_clk-1:0]                                  blended_o,
-    output logic      [Cfg.pixels_per_clk-1:0]                                  in_window_o,
-    output logic      [Cfg.pixels_per_clk-1:0][WindowRows-1:0][WindowWords-1:0] words_used_o
+    // lane records relative to the window, blend set for a blended lane
+    output tap_lane_t [Cfg.pixels_per_clk-1:0] taps_o,
+    output logic      [Cfg.pixels_per_clk-1:0] in_window_o
 );
 
   localparam int unsigned Ppc = Cfg.pixels_per_clk;
@@ -49,6 +47,17 @@ module gfbc_reproject_fetch_window
   typedef logic [SlotWidth-1:0] slot_t;
   typedef logic [ColWordWidth-1:0] col_word_t;
   typedef logic [BankSelWidth-1:0] bank_t;
+
+  // lane as the tap records read it, with its kind reduced to blended or not
+  typedef struct packed {
+    logic blended;
+    column_t col;
+    logic col_edge;
+    frac_t frac_x;
+    row_t row;
+    logic row_edge;
+    frac_t frac_y;
+  } lane_t;
 
   // group after the extremes of its lanes, with the clamp limits of its line
   typedef struct packed {
@@ -118,9 +127,10 @@ module gfbc_reproject_fetch_window
   decision_t decision_d;
   decision_t decision_q;
   logic decision_valid_q;
-  coord_lane_t [Ppc-1:0] lanes_extremes_q;
-  coord_lane_t [Ppc-1:0] lanes_candidates_q;
-  coord_lane_t [Ppc-1:0] lanes_decision_q;
+  lane_t [Ppc-1:0] lanes_in;
+  lane_t [Ppc-1:0] lanes_extremes_q;
+  lane_t [Ppc-1:0] lanes_candidates_q;
+  lane_t [Ppc-1:0] lanes_decision_q;
 
   // window state
   logic placed_q;
@@ -337,11 +347,23 @@ module gfbc_reproject_fetch_window
   end
 
   // group data, read only where the valid marks it
+  always_comb begin
+    for (int lane = 0; lane < Ppc; lane++) begin
+      lanes_in[lane].blended = lanes_i[lane].kind == LaneBlend;
+      lanes_in[lane].col = lanes_i[lane].col;
+      lanes_in[lane].col_edge = lanes_i[lane].col_edge;
+      lanes_in[lane].frac_x = lanes_i[lane].frac_x;
+      lanes_in[lane].row = lanes_i[lane].row;
+      lanes_in[lane].row_edge = lanes_i[lane].row_edge;
+      lanes_in[lane].frac_y = lanes_i[lane].frac_y;
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     extremes_q <= extremes_d;
     candidates_q <= candidates_d;
     decision_q <= decision_d;
-    lanes_extremes_q <= lanes_i;
+    lanes_extremes_q <= lanes_in;
     lanes_candidates_q <= lanes_extremes_q;
     lanes_decision_q <= lanes_candidates_q;
   end
@@ -456,13 +478,10 @@ module gfbc_reproject_fetch_window
     signed_t row_offset;
     signed_t col_offset;
     logic [WindowRowWidth-1:0] row_low;
-    logic [WindowRowWidth-1:0] row_high;
     logic row_step;
     logic col_step;
     logic row_inside;
     logic col_inside;
-    logic word_low;
-    logic word_high;
 
     for (int lane = 0; lane < Ppc; lane++) begin
       row_step = !lanes_decision_q[lane].row_edge;
@@ -471,31 +490,20 @@ module gfbc_reproject_fetch_window
       col_offset = signed_t'(lanes_decision_q[lane].col) -
           signed_t'({decision_q.word0, WordShift'(0)});
       row_low = row_offset[WindowRowWidth-1:0];
-      row_high = row_low + WindowRowWidth'(row_step);
-      word_low = col_offset[WordShift];
-      word_high = col_offset[WordShift] ^ (col_step && &col_offset[WordShift-1:0]);
       row_inside = row_offset[SignedWidth-1:WindowRowWidth] == '0 &&
           (row_step ? row_low < WindowRowWidth'(WindowRows - 1) :
                       row_low < WindowRowWidth'(WindowRows));
       col_inside = col_offset[SignedWidth-1:WindowColWidth] == '0 &&
           !(col_step && &col_offset[WindowColWidth-1:0]);
 
-      taps_o[lane].blend = lanes_decision_q[lane].kind == LaneBlend;
+      taps_o[lane].blend = lanes_decision_q[lane].blended;
       taps_o[lane].row_top = row_low;
       taps_o[lane].row_step = row_step;
       taps_o[lane].col_left = col_offset[WindowColWidth-1:0];
       taps_o[lane].col_step = col_step;
       taps_o[lane].frac_x = lanes_decision_q[lane].frac_x;
       taps_o[lane].frac_y = lanes_decision_q[lane].frac_y;
-      blended_o[lane] = lanes_decision_q[lane].kind == LaneBlend;
       in_window_o[lane] = row_inside && col_inside;
-      for (int row = 0; row < WindowRows; row++) begin
-        for (int column_word = 0; column_word < WindowWords; column_word++) begin
-          words_used_o[lane][row][column_word] =
-              (row_low == WindowRowWidth'(row) || row_high == WindowRowWidth'(row)) &&
-              (word_low == 1'(column_word) || word_high == 1'(column_word));
-        end
-      end
     end
   end
 
