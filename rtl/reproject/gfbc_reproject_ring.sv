@@ -43,6 +43,13 @@ module gfbc_reproject_ring
   typedef logic [PlaceWidth-1:0] place_t;
   typedef logic [CountWidth-1:0] count_t;
   typedef logic [AddrWidth-1:0] addr_t;
+  typedef logic [WriteBufferDepth-1:0] buffer_entry_t;
+
+  // bank and address of a buffered word, the same in every channel
+  typedef struct packed {
+    logic [BankSelWidth-1:0] bank;
+    addr_t addr;
+  } target_t;
 
   if (SlotWidth + WordBits != AddrWidth || AddrWidth > BankAddrWidth) begin : gen_bad_shape
     $error("gfbc_reproject_ring: bank address of %0d bits does not fit", AddrWidth);
@@ -54,10 +61,17 @@ module gfbc_reproject_ring
   word_t [Channels-1:0] word;
   place_t place;
   logic word_done;
-  ring_write_t write_entry;
+  target_t write_target;
 
   // write buffers and banks
-  ring_write_t [Channels-1:0] head;
+  // The channels push every word together, so the buffers hold only the words and one array
+  // holds their targets. Each channel reads that array at its own head entry, which advances
+  // with its pops.
+  target_t [WriteBufferDepth-1:0] target_q;
+  buffer_entry_t target_write_q;
+  buffer_entry_t [Channels-1:0] target_read_q;
+  target_t [Channels-1:0] head;
+  word_t [Channels-1:0] head_data;
   logic [Channels-1:0] empty;
   count_t [Channels-1:0] count;
   // a push into a full buffer is checked inside the fifo
@@ -116,32 +130,65 @@ module gfbc_reproject_ring
   end
 
   always_comb begin
-    write_entry = '0;
-    write_entry.bank = in_beat_i.ring_pos[BankSelWidth-1:0];
-    write_entry.addr = BankAddrWidth'({
+    write_target.bank = in_beat_i.ring_pos[BankSelWidth-1:0];
+    write_target.addr = addr_t'({
       in_beat_i.ring_pos[PosWidth-1:BankSelWidth], in_beat_i.beat[PlaceWidth+:WordBits]
     });
   end
 
-  for (genvar channel = 0; channel < Channels; channel++) begin : gen_channel
-    ring_write_t buffer_entry;
-
-    always_comb begin
-      buffer_entry = write_entry;
-      buffer_entry.data = word[channel];
+  // targets of the buffered words
+  always_ff @(posedge clk_i) begin
+    for (int entry = 0; entry < WriteBufferDepth; entry++) begin
+      if (word_done && target_write_q[entry]) begin
+        target_q[entry] <= write_target;
+      end
     end
+  end
 
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      target_write_q <= buffer_entry_t'(1);
+      for (int channel = 0; channel < Channels; channel++) begin
+        target_read_q[channel] <= buffer_entry_t'(1);
+      end
+    end else begin
+      if (word_done) begin
+        target_write_q <= {
+          target_write_q[WriteBufferDepth-2:0], target_write_q[WriteBufferDepth-1]
+        };
+      end
+      for (int channel = 0; channel < Channels; channel++) begin
+        if (pop[channel]) begin
+          target_read_q[channel] <= {
+            target_read_q[channel][WriteBufferDepth-2:0], target_read_q[channel][WriteBufferDepth-1]
+          };
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int channel = 0; channel < Channels; channel++) begin
+      head[channel] = '0;
+      for (int entry = 0; entry < WriteBufferDepth; entry++) begin
+        head[channel] = head[channel] |
+            (target_q[entry] & {$bits(target_t) {target_read_q[channel][entry]}});
+      end
+    end
+  end
+
+  for (genvar channel = 0; channel < Channels; channel++) begin : gen_channel
     gfbc_fifo #(
-        .data_t(ring_write_t),
+        .data_t(word_t),
         .Depth (WriteBufferDepth)
     ) u_write_buffer (
         .clk_i  (clk_i),
         .rst_ni (rst_n),
         .push_i (word_done),
-        .data_i (buffer_entry),
+        .data_i (word[channel]),
         .full_o (full[channel]),
         .pop_i  (pop[channel]),
-        .data_o (head[channel]),
+        .data_o (head_data[channel]),
         .empty_o(empty[channel]),
         .count_o(count[channel])
     );
@@ -183,7 +230,7 @@ module gfbc_reproject_ring
           .req_i  (ram_request),
           .write_i(write_bank[channel][bank]),
           .addr_i (ram_addr),
-          .wdata_i(head[channel].data),
+          .wdata_i(head_data[channel]),
           .wmask_i('1),
           .rdata_o(rdata[channel][bank])
       );
@@ -216,6 +263,8 @@ module gfbc_reproject_ring
   line_info_t drawn_q;
   logic kept;
   logic [WordsPerRow-1:0] written_q[Channels][RingLines];
+  int unsigned pushed_q;
+  int unsigned popped_q[Channels];
 
   // output line whose window reads may run, from its first read on
   always_ff @(posedge clk_i or negedge rst_n) begin
@@ -248,8 +297,8 @@ module gfbc_reproject_ring
           written_q[channel][pos_t'(in_beat_i.ring_pos)] <= '0;
         end
         if (pop[channel]) begin
-          written_q[channel][bank_pos(head[channel].bank, head[channel].addr)][
-              word_of(head[channel].addr)] <= 1'b1;
+          written_q[channel][bank_pos(head[channel].bank, bank_addr_t'(head[channel].addr))][
+              word_of(bank_addr_t'(head[channel].addr))] <= 1'b1;
         end
       end
     end
@@ -289,7 +338,31 @@ module gfbc_reproject_ring
       read_taken
   ));
 
+  // words pushed and popped since reset, for the target entries
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      pushed_q <= 0;
+      for (int channel = 0; channel < Channels; channel++) begin
+        popped_q[channel] <= 0;
+      end
+    end else begin
+      pushed_q <= pushed_q + 32'(word_done);
+      for (int channel = 0; channel < Channels; channel++) begin
+        popped_q[channel] <= popped_q[channel] + 32'(pop[channel]);
+      end
+    end
+  end
+
+  TargetWriteFollowsPushes :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+    target_write_q == buffer_entry_t'(1) << (pushed_q % WriteBufferDepth));
+
   for (genvar channel = 0; channel < Channels; channel++) begin : gen_channel_checks
+    TargetReadFollowsPops :
+    assert property (@(posedge clk_i) disable iff (!rst_n)
+      target_read_q[channel] == buffer_entry_t'(1) << (popped_q[channel] % WriteBufferDepth) &&
+        32'(count[channel]) == pushed_q - popped_q[channel]);
+
     ForcedMatchesCount :
     assert property (@(posedge clk_i) disable iff (!rst_n)
       forced_q[channel] == (count[channel] >= count_t'(WriteForcedCount)));
@@ -303,7 +376,7 @@ module gfbc_reproject_ring
       WriteNeverInReach :
       assert property (@(posedge clk_i) disable iff (!rst_n)
         write_bank[channel][bank] && drawn_q.valid && kept |-> !in_reach(
-          drawn_q, bank_pos(BankSelWidth'(bank), head[channel].addr)
+          drawn_q, bank_pos(BankSelWidth'(bank), bank_addr_t'(head[channel].addr))
       ));
 
       ReadNeverBeforeWritten :
