@@ -444,10 +444,13 @@ reads and the writes.
        assertions
 
 Pixel ``p`` of a word, column ``16 w + p``, is in bits ``8 p + 7`` to ``8 p``.
-A word is pushed into its channel's write buffer (``gfbc_fifo`` of 8
-``ring_write_t``) at the end of the clock of the beat that completes it, or
-of the last beat of the line. A word of a line whose width is not a multiple
-of 16 holds unspecified pixels beyond the frame width.
+A word is pushed into its channel's write buffer (``gfbc_fifo`` of 8 words)
+at the end of the clock of the beat that completes it, or of the last beat of
+the line. A word of a line whose width is not a multiple of 16 holds
+unspecified pixels beyond the frame width. The three channels push each word
+together, so its bank and address are kept once, in an array of 8 entries
+beside the buffers, and each channel reads that array through its own
+one-hot head entry, which advances with its pops.
 
 Reads come first. The head of a write buffer is written in a clock in which
 no read is presented to its bank, and then only. The exception is the forced
@@ -776,13 +779,16 @@ flops.
 
 The data of a read issued in clock ``s`` leaves the ring in ``s + 1`` and is
 registered at the fetcher's input, so no logic follows the macro output in
-that clock. It enters the bank's queue (one ``gfbc_fifo`` of 4 words per word
-parity) at the end of ``s + 2``. In clock ``t + 15`` the updates of the group
-move from the queue heads into the slot words, and in ``t + 16`` the slots
-are presented as the group window. A read issued in ``t + 13`` is still in the
-input register in ``t + 15`` and reaches its slot through the empty queue,
-which shows the word being pushed. The count of 4 includes the reads in the
-ring and in the input register, so the queue never holds more than 4 words.
+that clock. It enters the bank's queue at the end of ``s + 2``. The queue holds
+4 words of either word parity in the order they were read. In clock ``t + 15``
+the updates of the group move from the queue into the slot words, the low
+word from the oldest entry and the high word from the next. The entry of each
+word parity is selected in ``t + 14`` from the pops of ``t + 15``, so each
+head is an and-or of the entries under selects from flops. In ``t + 16`` the
+slots are presented as the group window. A read issued in ``t + 13`` is still in the
+input register in ``t + 15`` and reaches its slot straight from that
+register. The count of 4 includes the reads in the ring and in the input
+register, so the queue never holds more than 4 words.
 
 With the first read in ``t + 5``, the read-deadline proof of the interface
 specification takes ``s_k = max(t_k + 5, a_(k-4) + 1, s_(k-1) + 1)``. Its
@@ -804,11 +810,15 @@ a single flop would drive every bit of the window multiplexer.
 Tap records
 ~~~~~~~~~~~
 
-The lane records travel 16 clocks with the group. In ``t + 16`` each becomes
-a ``tap_lane_t``: ``blend`` is set for a blended lane whose taps lie inside
-the window and whose words are present, ``row_top`` is ``r0 - a``,
-``row_step`` is set when the lower tap is the next row, ``col_left`` is
-``c0 - 16 w0`` and ``col_step`` is set when the right tap is the next column.
+The lane records travel 16 clocks with the group. In ``t + 3`` each lane is
+placed in the window: ``row_top`` is ``r0 - a``, ``row_step`` is set when the
+lower tap is the next row, ``col_left`` is ``c0 - 16 w0`` and ``col_step`` is
+set when the right tap is the next column. From ``t + 5`` a lane carries only
+this ``tap_lane_t``, whose ``blend`` bit marks a blended lane inside the
+window, and the group carries one bit for a blended lane outside it, which
+gives ``window_error_o``. The window words a lane uses are decoded from its
+record in ``t + 14``. In ``t + 16`` ``blend`` stays set only where those
+words are present.
 
 Filter
 ------
