@@ -386,6 +386,15 @@ position of each row, and the count at the first active line of a frame is
 carried in the descriptors as ``ring_base``. Lines replayed before the first
 input VSYNC after reset have ``replay`` low and give idle outputs.
 
+The frame size, ``ring_base`` and the frame tag change only at a frame start.
+They are queued in a second ``gfbc_fifo`` of ``LD / 2`` entries, one entry for
+each replayed frame start, and the staging register takes them one clock after
+the rest of the descriptor and keeps them for the lines that follow. Two replayed frame starts are at least two lines apart, so that
+queue never holds more than ``LD / 2`` entries. When the first input VSYNC
+after reset rises inside a line, the first replayed line is not a frame start,
+and its ``ring_base`` is kept in a register of its own until the first frame
+start reaches the staging register.
+
 Every input frame takes an 8-bit tag at its VSYNC edge, which its descriptors
 carry. A geometry error is marked with the tag of the input frame being
 received when it is found, and the output frame shown from ``V`` takes the tag

@@ -36,6 +36,7 @@ module gfbc_reproject_timing
   localparam int unsigned RingWidth = ring_pos_width(Cfg);
   localparam int unsigned DescDepth = LineDelay;
   localparam int unsigned DescCountWidth = $clog2(DescDepth + 1);
+  localparam int unsigned FrameDescDepth = DescDepth / 2;
 
   // clocks of the replay, counted from the input line start as the unit sees it
   localparam int unsigned LeadLoadOffset = OutputDelay - InputLatency - PreludeLead - 2;
@@ -76,6 +77,24 @@ module gfbc_reproject_timing
   typedef logic [WaitWidth-1:0] wait_t;
   typedef logic [LineClockWidth:0] line_sum_t;
   typedef logic [FrameTagWidth-1:0] frame_tag_t;
+
+  // a descriptor as it is queued, its line part every line and its frame part once a frame
+  typedef struct packed {
+    logic replay;
+    logic frame_start;
+    logic vsync;
+    logic active;
+    line_clock_t hsync_end;
+    line_clock_t de_start;
+    line_clock_t de_end;
+  } desc_line_t;
+
+  typedef struct packed {
+    size_t width;
+    size_t height;
+    ring_pos_t ring_base;
+    frame_tag_t frame_tag;
+  } desc_frame_t;
 
   typedef struct packed {
     row_t row;
@@ -173,15 +192,28 @@ module gfbc_reproject_timing
 
   // descriptors
   line_desc_t desc_in;
-  line_desc_t desc_head;
+  desc_line_t line_in;
+  desc_line_t line_head;
+  desc_frame_t frame_in;
+  desc_frame_t frame_head;
   logic desc_push;
   logic desc_pop;
   logic desc_full;
-  // a pop always finds LD - 1 entries, which the fifo checks
+  logic frame_push;
+  // a pop always finds LD - 1 entries, and a frame part is pushed only below LD / 2, which the
+  // fifos check
   /* verilator lint_off UNUSEDSIGNAL */
   logic desc_empty;
+  logic frame_full;
+  logic frame_empty;
+  logic [$clog2(FrameDescDepth+1)-1:0] frame_count;
   /* verilator lint_on UNUSEDSIGNAL */
   desc_count_t desc_count;
+  logic replay_pushed_q;
+  logic replay_popped_q;
+  logic frame_pop_q;
+  logic first_pop_q;
+  ring_pos_t first_ring_base_q;
   line_desc_t staging_q;
   logic staging_valid_q;
 
@@ -413,8 +445,14 @@ module gfbc_reproject_timing
       (replay_now && first_de && rows_done_q && !vsync_rise);
 
   // descriptors
-  // a descriptor is popped by the push of the line LD lines later and waits in the staging
-  // register until the lead replay takes it, so the queue never holds more than LD - 1
+  // A descriptor is popped by the push of the line LD lines later and waits in the staging
+  // register until the lead replay takes it, so the queue never holds more than LD - 1. Its frame
+  // size, ring base and tag change only at a frame start and are queued with the replayed frame
+  // starts alone, which are at least two lines apart, so their queue never holds more than
+  // LD / 2. The staging register takes them a clock after the line part, which keeps the queue
+  // head off the pop path, and keeps them for the lines that follow. The first replayed line after
+  // reset is not a frame start when the input VSYNC rose inside a line, so the ring base of the
+  // lines before the first frame start is kept on its own.
   always_comb begin
     desc_in = '0;
     desc_in.replay = line_replay_q;
@@ -430,27 +468,96 @@ module gfbc_reproject_timing
     desc_in.frame_tag = in_tag_q;
   end
 
-  assign desc_push = line_start && line_open_q;
-  assign desc_pop  = desc_push && desc_count == desc_count_t'(DescDepth - 1);
+  always_comb begin
+    line_in.replay = desc_in.replay;
+    line_in.frame_start = desc_in.frame_start;
+    line_in.vsync = desc_in.vsync;
+    line_in.active = desc_in.active;
+    line_in.hsync_end = desc_in.hsync_end;
+    line_in.de_start = desc_in.de_start;
+    line_in.de_end = desc_in.de_end;
+    frame_in.width = desc_in.width;
+    frame_in.height = desc_in.height;
+    frame_in.ring_base = desc_in.ring_base;
+    frame_in.frame_tag = desc_in.frame_tag;
+  end
+
+  assign desc_push  = line_start && line_open_q;
+  assign desc_pop   = desc_push && desc_count == desc_count_t'(DescDepth - 1);
+  assign frame_push = desc_push && line_in.frame_start && line_in.replay;
 
   gfbc_fifo #(
-      .data_t(line_desc_t),
+      .data_t(desc_line_t),
       .Depth (DescDepth)
   ) u_descriptors (
       .clk_i  (clk_i),
       .rst_ni (rst_n),
       .push_i (desc_push),
-      .data_i (desc_in),
+      .data_i (line_in),
       .full_o (desc_full),
       .pop_i  (desc_pop),
-      .data_o (desc_head),
+      .data_o (line_head),
       .empty_o(desc_empty),
       .count_o(desc_count)
   );
 
+  gfbc_fifo #(
+      .data_t(desc_frame_t),
+      .Depth (FrameDescDepth)
+  ) u_frame_descriptors (
+      .clk_i  (clk_i),
+      .rst_ni (rst_n),
+      .push_i (frame_push),
+      .data_i (frame_in),
+      .full_o (frame_full),
+      .pop_i  (frame_pop_q),
+      .data_o (frame_head),
+      .empty_o(frame_empty),
+      .count_o(frame_count)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      replay_pushed_q <= 1'b0;
+      replay_popped_q <= 1'b0;
+      frame_pop_q <= 1'b0;
+      first_pop_q <= 1'b0;
+    end else begin
+      if (desc_push && line_in.replay) begin
+        replay_pushed_q <= 1'b1;
+      end
+      if (desc_pop && line_head.replay) begin
+        replay_popped_q <= 1'b1;
+      end
+      frame_pop_q <= desc_pop && line_head.frame_start && line_head.replay;
+      first_pop_q <= desc_pop && line_head.replay && !replay_popped_q;
+    end
+  end
+
   always_ff @(posedge clk_i) begin
+    if (desc_push && line_in.replay && !replay_pushed_q) begin
+      first_ring_base_q <= frame_in.ring_base;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (first_pop_q) begin
+      staging_q.ring_base <= first_ring_base_q;
+    end
     if (desc_pop) begin
-      staging_q <= desc_head;
+      staging_q.replay <= line_head.replay;
+      staging_q.frame_start <= line_head.frame_start;
+      staging_q.vsync <= line_head.vsync;
+      staging_q.active <= line_head.active;
+      staging_q.hsync_end <= line_head.hsync_end;
+      staging_q.de_start <= line_head.de_start;
+      staging_q.de_end <= line_head.de_end;
+    end
+    if (frame_pop_q) begin
+      staging_q.width <= frame_head.width;
+      staging_q.height <= frame_head.height;
+      staging_q.ring_base <= frame_head.ring_base;
+      staging_q.frame_tag <= frame_head.frame_tag;
     end
   end
 
