@@ -386,6 +386,15 @@ position of each row, and the count at the first active line of a frame is
 carried in the descriptors as ``ring_base``. Lines replayed before the first
 input VSYNC after reset have ``replay`` low and give idle outputs.
 
+The frame size, ``ring_base`` and the frame tag change only at a frame start.
+They are queued in a second ``gfbc_fifo`` of ``LD / 2`` entries, one entry for
+each replayed frame start, and the staging register takes them one clock after
+the rest of the descriptor and keeps them for the lines that follow. Two replayed frame starts are at least two lines apart, so that
+queue never holds more than ``LD / 2`` entries. When the first input VSYNC
+after reset rises inside a line, the first replayed line is not a frame start,
+and its ``ring_base`` is kept in a register of its own until the first frame
+start reaches the staging register.
+
 Every input frame takes an 8-bit tag at its VSYNC edge, which its descriptors
 carry. A geometry error is marked with the tag of the input frame being
 received when it is found, and the output frame shown from ``V`` takes the tag
@@ -444,10 +453,13 @@ reads and the writes.
        assertions
 
 Pixel ``p`` of a word, column ``16 w + p``, is in bits ``8 p + 7`` to ``8 p``.
-A word is pushed into its channel's write buffer (``gfbc_fifo`` of 8
-``ring_write_t``) at the end of the clock of the beat that completes it, or
-of the last beat of the line. A word of a line whose width is not a multiple
-of 16 holds unspecified pixels beyond the frame width.
+A word is pushed into its channel's write buffer (``gfbc_fifo`` of 8 words)
+at the end of the clock of the beat that completes it, or of the last beat of
+the line. A word of a line whose width is not a multiple of 16 holds
+unspecified pixels beyond the frame width. The three channels push each word
+together, so its bank and address are kept once, in an array of 8 entries
+beside the buffers, and each channel reads that array through its own
+one-hot head entry, which advances with its pops.
 
 Reads come first. The head of a write buffer is written in a clock in which
 no read is presented to its bank, and then only. The exception is the forced
@@ -805,13 +817,16 @@ flops.
 
 The data of a read issued in clock ``s`` leaves the ring in ``s + 1`` and is
 registered at the fetcher's input, so no logic follows the macro output in
-that clock. It enters the bank's queue (one ``gfbc_fifo`` of 4 words per word
-parity) at the end of ``s + 2``. In clock ``t + 15`` the updates of the group
-move from the queue heads into the slot words, and in ``t + 16`` the slots
-are presented as the group window. A read issued in ``t + 13`` is still in the
-input register in ``t + 15`` and reaches its slot through the empty queue,
-which shows the word being pushed. The count of 4 includes the reads in the
-ring and in the input register, so the queue never holds more than 4 words.
+that clock. It enters the bank's queue at the end of ``s + 2``. The queue holds
+4 words of either word parity in the order they were read. In clock ``t + 15``
+the updates of the group move from the queue into the slot words, the low
+word from the oldest entry and the high word from the next. The entry of each
+word parity is selected in ``t + 14`` from the pops of ``t + 15``, so each
+head is an and-or of the entries under selects from flops. In ``t + 16`` the
+slots are presented as the group window. A read issued in ``t + 13`` is still in the
+input register in ``t + 15`` and reaches its slot straight from that
+register. The count of 4 includes the reads in the ring and in the input
+register, so the queue never holds more than 4 words.
 
 With the first read in ``t + 5``, the read-deadline proof of the interface
 specification takes ``s_k = max(t_k + 5, a_(k-4) + 1, s_(k-1) + 1)``. Its
@@ -833,11 +848,15 @@ a single flop would drive every bit of the window multiplexer.
 Tap records
 ~~~~~~~~~~~
 
-The lane records travel 16 clocks with the group. In ``t + 16`` each becomes
-a ``tap_lane_t``: ``blend`` is set for a blended lane whose taps lie inside
-the window and whose words are present, ``row_top`` is ``r0 - a``,
-``row_step`` is set when the lower tap is the next row, ``col_left`` is
-``c0 - 16 w0`` and ``col_step`` is set when the right tap is the next column.
+The lane records travel 16 clocks with the group. In ``t + 3`` each lane is
+placed in the window: ``row_top`` is ``r0 - a``, ``row_step`` is set when the
+lower tap is the next row, ``col_left`` is ``c0 - 16 w0`` and ``col_step`` is
+set when the right tap is the next column. From ``t + 5`` a lane carries only
+this ``tap_lane_t``, whose ``blend`` bit marks a blended lane inside the
+window, and the group carries one bit for a blended lane outside it, which
+gives ``window_error_o``. The window words a lane uses are decoded from its
+record in ``t + 14``. In ``t + 16`` ``blend`` stays set only where those
+words are present.
 
 Filter
 ------
