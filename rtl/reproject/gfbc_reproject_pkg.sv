@@ -447,12 +447,6 @@ package gfbc_reproject_pkg;
     word_t data;
   } ring_data_t;
 
-  typedef struct packed {
-    logic [BankSelWidth-1:0] bank;
-    bank_addr_t addr;
-    word_t data;
-  } ring_write_t;
-
   // filter taps, window words per channel and a tap record per lane
   typedef word_t [WindowWords-1:0] window_row_t;
   typedef window_row_t [WindowRows-1:0] window_t;
