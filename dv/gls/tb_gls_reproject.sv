@@ -38,8 +38,8 @@ module tb_gls_reproject;
   localparam int NotSpecified = 2;
 
   // clock and reset
-  logic clk = 1'b0;
-  logic rst_n = 1'b1;
+  logic   clk = 1'b0;
+  logic   rst_n = 1'b1;
   longint clock = FirstClock;
 
   always #(ClockPeriod / 2) clk = ~clk;
@@ -102,6 +102,8 @@ module tb_gls_reproject;
   int unsigned errors = 0;
   string first_error = "";
   longint unsigned known_clocks = 0;
+  longint unsigned unknown_before_reset = 0;
+  longint unsigned sampled_before_reset = 0;
   longint unsigned reset_clocks = 0;
 
   function automatic void fail(input string reason);
@@ -178,8 +180,11 @@ module tb_gls_reproject;
       return;
     end
     if (start < line_end || line_length < 1)
-      fail($sformatf("video_in.txt: record %0d at clock %0d overlaps the one before or is empty",
-                     lines_read + 1, start));
+      fail($sformatf(
+           "video_in.txt: record %0d at clock %0d overlaps the one before or is empty",
+           lines_read + 1,
+           start
+           ));
     lines_read++;
     line_start = start;
     line_end   = start + line_length;
@@ -218,30 +223,30 @@ module tb_gls_reproject;
   localparam int Setup = 1;
   localparam int Access = 2;
 
-  int                      apb_file = 0;
-  int                      apb_expect_file = 0;
-  int                      phase = Idle;
-  bit                      next_valid = 1'b0;
-  longint                  next_setup;
-  int                      next_write;
-  logic [ApbAddrWidth-1:0] next_address;
-  logic [ApbDataWidth-1:0] next_data;
-  longint                  next_complete = -1;
-  int                      next_error;
-  logic [ApbDataWidth-1:0] next_read_data;
-  logic [ApbDataWidth-1:0] next_mask;
-  longint                  current_setup;
-  int                      current_write;
-  logic [ApbAddrWidth-1:0] current_address;
-  logic [ApbDataWidth-1:0] current_data;
-  longint                  current_complete;
-  int                      current_error;
-  logic [ApbDataWidth-1:0] current_read_data;
-  logic [ApbDataWidth-1:0] current_mask;
-  longint unsigned         transfers_read = 0;
-  longint unsigned         transfers_done = 0;
-  longint unsigned         transfers_expected;
-  longint unsigned         reads_checked = 0;
+  int                                 apb_file = 0;
+  int                                 apb_expect_file = 0;
+  int                                 phase = Idle;
+  bit                                 next_valid = 1'b0;
+  longint                             next_setup;
+  int                                 next_write;
+  logic            [ApbAddrWidth-1:0] next_address;
+  logic            [ApbDataWidth-1:0] next_data;
+  longint                             next_complete = -1;
+  int                                 next_error;
+  logic            [ApbDataWidth-1:0] next_read_data;
+  logic            [ApbDataWidth-1:0] next_mask;
+  longint                             current_setup;
+  int                                 current_write;
+  logic            [ApbAddrWidth-1:0] current_address;
+  logic            [ApbDataWidth-1:0] current_data;
+  longint                             current_complete;
+  int                                 current_error;
+  logic            [ApbDataWidth-1:0] current_read_data;
+  logic            [ApbDataWidth-1:0] current_mask;
+  longint unsigned                    transfers_read = 0;
+  longint unsigned                    transfers_done = 0;
+  longint unsigned                    transfers_expected;
+  longint unsigned                    reads_checked = 0;
 
   function automatic void next_transfer();
     longint setup;
@@ -249,21 +254,26 @@ module tb_gls_reproject;
     int script_count;
     int expect_count;
     script_count = $fscanf(apb_file, "%d %d %h %h\n", setup, next_write, next_address, next_data);
-    expect_count = $fscanf(apb_expect_file, "%d %d %h %h\n", complete, next_error,
-                           next_read_data, next_mask);
+    expect_count =
+        $fscanf(apb_expect_file, "%d %d %h %h\n", complete, next_error, next_read_data, next_mask);
     next_valid = script_count == 4 && expect_count == 4;
     if (next_valid) begin
       if (setup < 0 || (transfers_read != 0 && setup <= next_complete) || complete < setup + 1)
-        fail($sformatf("apb.txt: transfer %0d at clock %0d out of order or completing at %0d",
-                       transfers_read + 1, setup, complete));
+        fail($sformatf(
+             "apb.txt: transfer %0d at clock %0d out of order or completing at %0d",
+             transfers_read + 1,
+             setup,
+             complete
+             ));
       transfers_read++;
       next_setup = setup;
       next_complete = complete;
       return;
     end
     if (script_count > 0 || expect_count > 0 || !$feof(apb_file) || !$feof(apb_expect_file))
-      fail($sformatf("apb.txt and apb_expect.txt disagree or do not parse at transfer %0d",
-                     transfers_read + 1));
+      fail($sformatf(
+           "apb.txt and apb_expect.txt disagree or do not parse at transfer %0d", transfers_read + 1
+           ));
   endfunction
 
   function automatic string transfer_text();
@@ -306,21 +316,34 @@ module tb_gls_reproject;
     if (phase == Access) begin
       if (pready === 1'b1) begin
         if (clock != current_complete)
-          mismatch($sformatf("%s: pready in clock %0d, expected in clock %0d", transfer_text(),
-                             clock, current_complete));
+          mismatch($sformatf(
+                   "%s: pready in clock %0d, expected in clock %0d",
+                   transfer_text(),
+                   clock,
+                   current_complete
+                   ));
         if (pslverr !== current_error[0])
-          mismatch($sformatf("%s: pslverr %b, expected %0d", transfer_text(), pslverr,
-                             current_error));
+          mismatch($sformatf("%s: pslverr %b, expected %0d", transfer_text(), pslverr, current_error
+                   ));
         if ((prdata & current_mask) !== (current_read_data & current_mask))
-          mismatch($sformatf("%s: prdata %08h, expected %08h under mask %08h", transfer_text(),
-                             prdata, current_read_data, current_mask));
+          mismatch($sformatf(
+                   "%s: prdata %08h, expected %08h under mask %08h",
+                   transfer_text(),
+                   prdata,
+                   current_read_data,
+                   current_mask
+                   ));
         if (!current_write && current_mask != 0) reads_checked++;
         transfers_done++;
         phase = Idle;
       end else if (clock >= current_complete) begin
         // the transfer is dropped so that the transfers after it keep their clocks
-        mismatch($sformatf("%s: pready %b in clock %0d, where it must complete; abandoned",
-                           transfer_text(), pready, clock));
+        mismatch($sformatf(
+                 "%s: pready %b in clock %0d, where it must complete; abandoned",
+                 transfer_text(),
+                 pready,
+                 clock
+                 ));
         transfers_done++;
         phase = Idle;
       end
@@ -373,8 +396,12 @@ module tb_gls_reproject;
     end
     if (record_start != covered || record_stop <= record_start || record_pixels < NoPixels ||
         record_pixels > NotSpecified)
-      fail($sformatf("video_out.txt: record %0d from %0d to %0d is malformed or leaves a gap",
-                     records_read + 1, record_start, record_stop));
+      fail($sformatf(
+           "video_out.txt: record %0d from %0d to %0d is malformed or leaves a gap",
+           records_read + 1,
+           record_start,
+           record_stop
+           ));
     records_read++;
     covered = record_stop;
     if (record_vsync != 0 && last_vsync == 0) begin
@@ -413,8 +440,16 @@ module tb_gls_reproject;
         want = expected[lane*PixelWidth+(Channels-1-channel)*ChannelWidth+:ChannelWidth];
         seen = out_pixel[lane*PixelWidth+(Channels-1-channel)*ChannelWidth+:ChannelWidth];
         if (seen !== want)
-          mismatch($sformatf("%s: x %0d channel %0d expected %02h seen %02h", place(offset),
-                             beat * Ppc + lane, channel, want, seen));
+          mismatch($sformatf(
+                   "%s: x %0d channel %0d expected %02h seen %02h",
+                   place(
+                       offset
+                   ),
+                   beat * Ppc + lane,
+                   channel,
+                   want,
+                   seen
+                   ));
       end
     end
     pixels_checked += Ppc;
@@ -422,16 +457,26 @@ module tb_gls_reproject;
 
   task automatic check_output();
     longint offset;
-    logic hsync;
-    logic de;
+    logic   hsync;
+    logic   de;
     while (!record_valid || clock >= record_stop) next_output_record();
     offset = clock - record_start;
     if (offset > OffsetLimit) offset = OffsetLimit;
     hsync = offset < record_hsync;
     de = offset >= record_de_start && offset < record_de_end;
     if (out_hsync !== hsync || out_vsync !== record_vsync[0] || out_de !== de)
-      mismatch($sformatf("%s: de %b hsync %b vsync %b, expected de %b hsync %b vsync %0d",
-                         place(offset), out_de, out_hsync, out_vsync, de, hsync, record_vsync));
+      mismatch($sformatf(
+               "%s: de %b hsync %b vsync %b, expected de %b hsync %b vsync %0d",
+               place(
+                   offset
+               ),
+               out_de,
+               out_hsync,
+               out_vsync,
+               de,
+               hsync,
+               record_vsync
+               ));
     if (de && record_pixels == Checked) check_output_pixels(offset);
     else if (de) pixels_skipped += Ppc;
     if (de) beat++;
@@ -481,14 +526,28 @@ module tb_gls_reproject;
   // known from the clock in which the first reset falls, and idle in every reset
   task automatic check_control();
     if (^control === 1'bx)
-      mismatch($sformatf("control output unknown: de %b hsync %b vsync %b irq %b pready %b pslverr %b",
-                         out_de, out_hsync, out_vsync, irq, pready, pslverr));
+      mismatch($sformatf(
+               "control output unknown: de %b hsync %b vsync %b irq %b pready %b pslverr %b",
+               out_de,
+               out_hsync,
+               out_vsync,
+               irq,
+               pready,
+               pslverr
+               ));
     else known_clocks++;
     if (in_reset(clock)) begin
       reset_clocks++;
       if ({out_de, out_hsync, out_vsync, irq} !== '0 || apb_rsp !== '0 || out_pixel !== '0)
-        mismatch($sformatf("output not idle in reset: de %b hsync %b vsync %b irq %b apb %h pixel %h",
-                           out_de, out_hsync, out_vsync, irq, apb_rsp, out_pixel));
+        mismatch($sformatf(
+                 "output not idle in reset: de %b hsync %b vsync %b irq %b apb %h pixel %h",
+                 out_de,
+                 out_hsync,
+                 out_vsync,
+                 irq,
+                 apb_rsp,
+                 out_pixel
+                 ));
     end
     if (out_de === 1'b0 && out_pixel !== '0)
       mismatch($sformatf("out_pixel_o %h with out_de_o low", out_pixel));
@@ -498,8 +557,15 @@ module tb_gls_reproject;
   task automatic check_build();
     string build;
     if (!$value$plusargs("build=%s", build)) fail("no +build");
-    if (plusarg_count("ppc") != Ppc || plusarg_count("max_width") != MaxWidth ||
-        plusarg_count("max_height") != MaxHeight || plusarg_count("ring_lines") != RingLines)
+    if (plusarg_count(
+            "ppc"
+        ) != Ppc || plusarg_count(
+            "max_width"
+        ) != MaxWidth || plusarg_count(
+            "max_height"
+        ) != MaxHeight || plusarg_count(
+            "ring_lines"
+        ) != RingLines)
       fail($sformatf("case build %s is not the synthesized default", build));
   endtask
 
@@ -510,14 +576,17 @@ module tb_gls_reproject;
     longint last_rise;
     file = open_file("reset.txt");
     last_rise = -1;
-    while ($fscanf(file, "%d %d\n", fall, rise) == 2) begin
+    while ($fscanf(
+        file, "%d %d\n", fall, rise
+    ) == 2) begin
       if (fall <= last_rise || rise <= fall)
         fail($sformatf("reset.txt: reset %0d to %0d out of order", fall, rise));
       reset_fall.push_back(fall);
       reset_rise.push_back(rise);
       last_rise = rise;
     end
-    if (!$feof(file)) fail($sformatf("reset.txt: record %0d does not parse", reset_fall.size() + 1));
+    if (!$feof(file))
+      fail($sformatf("reset.txt: record %0d does not parse", reset_fall.size() + 1));
     if (reset_fall.size() != count)
       fail($sformatf("reset.txt has %0d resets, args.txt says %0d", reset_fall.size(), count));
     $fclose(file);
@@ -547,8 +616,8 @@ module tb_gls_reproject;
     load_resets(plusarg_count("resets"));
     load_limits(plusarg_count("limit_records"));
 
-    lines_expected = plusarg_count("in_lines");
-    beats_expected = plusarg_count("in_beats");
+    lines_expected  = plusarg_count("in_lines");
+    beats_expected  = plusarg_count("in_beats");
     video_line_file = open_file("video_in.txt");
     video_beat_file = open_file("video_in.hex");
     next_input_line();
@@ -578,35 +647,47 @@ module tb_gls_reproject;
     if (line_valid) next_input_line();
     if (line_valid) fail($sformatf("video_in.txt: line at clock %0d never driven", line_start));
     if (lines_read != lines_expected || beats_read != beats_expected)
-      fail($sformatf("%0d input lines and %0d beats driven, args.txt says %0d and %0d",
-                     lines_read, beats_read, lines_expected, beats_expected));
+      fail($sformatf(
+           "%0d input lines and %0d beats driven, args.txt says %0d and %0d",
+           lines_read,
+           beats_read,
+           lines_expected,
+           beats_expected
+           ));
     if ($fscanf(video_beat_file, "%h\n", extra) == 1) fail("video_in.hex has beats left");
 
     if (phase != Idle) fail($sformatf("%s still open at the end", transfer_text()));
     if (next_valid) fail($sformatf("apb transfer set up at clock %0d never started", next_setup));
     if (transfers_done != transfers_expected)
-      fail($sformatf("%0d transfers completed, args.txt says %0d", transfers_done,
-                     transfers_expected));
+      fail($sformatf(
+           "%0d transfers completed, args.txt says %0d", transfers_done, transfers_expected));
 
-    if (covered != clocks) fail($sformatf("video_out.txt covers clocks to %0d of %0d", covered,
-                                          clocks));
+    if (covered != clocks)
+      fail($sformatf("video_out.txt covers clocks to %0d of %0d", covered, clocks));
     if ($fscanf(output_file, "%d %d", start, stop) > 0 || !$feof(output_file))
       fail("video_out.txt has records past the end");
     if ($fscanf(output_beat_file, "%h\n", extra) == 1) fail("video_out.hex has beats left");
     if (records_read != records_expected || output_beats_read != output_beats_expected)
-      fail($sformatf("%0d output records and %0d beats read, expect.txt says %0d and %0d",
-                     records_read, output_beats_read, records_expected, output_beats_expected));
+      fail($sformatf(
+           "%0d output records and %0d beats read, expect.txt says %0d and %0d",
+           records_read,
+           output_beats_read,
+           records_expected,
+           output_beats_expected
+           ));
 
-    if (irq_next_valid) fail($sformatf("irq.txt: record at clock %0d past the end",
-                                       irq_next_start));
+    if (irq_next_valid)
+      fail($sformatf("irq.txt: record at clock %0d past the end", irq_next_start));
     if (irq_records_read != irq_records_expected)
-      fail($sformatf("irq.txt has %0d records, expect.txt says %0d", irq_records_read,
-                     irq_records_expected));
+      fail($sformatf(
+           "irq.txt has %0d records, expect.txt says %0d", irq_records_read, irq_records_expected));
 
     $display("gls: %0d output lines and %0d pixels checked, %0d pixels not specified",
              lines_checked, pixels_checked, pixels_skipped);
     $display("gls: %0d apb transfers, %0d reads checked, irq_o checked in %0d clocks",
              transfers_done, reads_checked, irq_checked);
+    $display("gls: control outputs unknown in %0d of the %0d clocks sampled before the first reset",
+             unknown_before_reset, sampled_before_reset);
     $display("gls: control outputs known in %0d of %0d clocks from clock %0d, %0d clocks in reset",
              known_clocks, clocks - ResetFall, ResetFall, reset_clocks);
     $display("gls: forced ring writes not watched, %0d spans of limits.txt left to the RTL run",
@@ -619,8 +700,7 @@ module tb_gls_reproject;
   initial begin
     load_case();
     loaded = 1'b1;
-    $display("gls: case %s, %0d clocks, %0d resets, %0d clocks with unknown state before the first",
-             case_name, clocks, reset_fall.size(), UnknownClocks);
+    $display("gls: case %s, %0d clocks, %0d resets", case_name, clocks, reset_fall.size());
   end
 
   // inputs of clock t, 1 ns after its edge as if from flops
@@ -635,6 +715,10 @@ module tb_gls_reproject;
 
   // outputs of clock t, in the middle of the clock
   always @(negedge clk) begin
+    if (loaded && clock < ResetFall) begin
+      sampled_before_reset++;
+      if (^control === 1'bx) unknown_before_reset++;
+    end
     if (loaded && clock >= ResetFall) begin
       check_control();
       check_apb();
