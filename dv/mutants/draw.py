@@ -185,6 +185,28 @@ def candidates(operators, block):
     return found
 
 
+def table_rows(table):
+    if not table.exists():
+        return []
+    lines = [line for line in table.read_text().splitlines() if not line.startswith("#")]
+    return list(csv.DictReader(lines, delimiter="\t", quoting=csv.QUOTE_NONE))
+
+
+def drawn_lines(rows):
+    # Edits above a row move its line, so a row holds the line with its old text nearest to the
+    # recorded number, as run.sh finds it. Every operator of that line counts as drawn.
+    lines = set()
+    for row in rows:
+        path = ROOT / row["file"]
+        if not path.exists():
+            continue
+        found = [number for number, text in enumerate(path.read_text().splitlines(), start=1)
+                 if text.strip() == row["old"]]
+        if found:
+            lines.add((row["file"], min(found, key=lambda number: abs(number - int(row["line"])))))
+    return lines
+
+
 def shuffled(items, seed):
     if not items:
         return []
@@ -198,21 +220,24 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--add", type=int, help="rows added to an existing table, half of each kind")
     parser.add_argument("--block", choices=sorted(BLOCKS), default="codec")
+    parser.add_argument("--kind", choices=["control", "datapath"],
+                        help="draw every added row of this kind, to replace rows of that kind")
     arguments = parser.parse_args()
     block = BLOCKS[arguments.block]
     table = block["table"]
     seed = block["seed"]
     if table.exists() != (arguments.add is not None):
         parser.error("the first draw makes the table, later draws need --add N")
+    if arguments.kind and arguments.add is None:
+        parser.error("--kind only applies to a later draw")
     count = arguments.add or 30
 
     operators = read_operators()
     by_name = {op[0]: op for op in operators}
-    rows = []
-    if table.exists():
-        lines = [line for line in table.read_text().splitlines() if not line.startswith("#")]
-        rows = list(csv.DictReader(lines, delimiter="\t", quoting=csv.QUOTE_NONE))
-    drawn = {(row["file"], int(row["line"])) for row in rows}
+    rows = table_rows(table)
+    drawn = set()
+    for other in BLOCKS.values():
+        drawn |= drawn_lines(table_rows(other["table"]))
     pool = [entry for entry in candidates(operators, block) if (entry[2], entry[3]) not in drawn]
     keyed = {f"{entry[2]}:{entry[3]}": entry for entry in pool}
 
@@ -223,7 +248,10 @@ def main():
         queues = {unit: shuffled([f"{e[2]}:{e[3]}" for e in pool if e[0] == unit and e[1] == kind],
                                  seed)
                   for unit in units}
-        wanted = count // 2 if kind == "control" else count - count // 2
+        if arguments.kind:
+            wanted = count if kind == arguments.kind else 0
+        else:
+            wanted = count // 2 if kind == "control" else count - count // 2
         taken = 0
         while taken < wanted and any(queues.values()):
             for unit in units:
