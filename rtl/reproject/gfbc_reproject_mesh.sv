@@ -120,6 +120,13 @@ module gfbc_reproject_mesh
   ReadInTable :
   assert property (@(posedge clk_i) disable iff (!rst_n)
     read_i.valid |-> 32'(read_i.addr) < Entries);
+
+  // the macro output holds read data only in the clock after a read
+  // verilog_format: off
+  CaptureAfterRead :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+    read_q |-> $past(request && !write) && read_bank_q == $past(bank));
+  // verilog_format: on
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

@@ -726,6 +726,20 @@ module gfbc_reproject_timing
 
   // assertions
 `ifndef SYNTHESIS
+  // A frame's row count is checked once, at the first blank line after its active lines or at
+  // the next vsync edge. Checked again at the edge, an error would mark the next frame.
+  logic rows_counted_q;
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      rows_counted_q <= 1'b0;
+    end else if (vsync_rise) begin
+      rows_counted_q <= 1'b0;
+    end else if (rows_checked) begin
+      rows_counted_q <= 1'b1;
+    end
+  end
+
   /* verilator lint_off SYNCASYNCNET */
   // verilog_format: off
   DescriptorsBelowDelay :
@@ -734,6 +748,13 @@ module gfbc_reproject_timing
 
   ErrorMarksDrawnFrame :
   assert property (@(posedge clk_i) disable iff (!rst_n) geometry_error_q |-> !rules_kept_q);
+
+  ChecksOffOnlyForMarkedError :
+  assert property (@(posedge clk_i) disable iff (!rst_n) rules_kept_q == !error_seen_q);
+
+  RowCountCheckedOnce :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+    rows_counted_q |-> !rows_checked && !(vsync_rise && check_rows));
 
   InputBeatInLine :
   assert property (@(posedge clk_i) disable iff (!rst_n)
