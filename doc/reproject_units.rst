@@ -85,8 +85,8 @@ Fixed numbers
      - raster beat to coordinate group
    * - ``FilterLatency``
      - 4
-     - tap select, horizontal blend, vertical blend, rounding and fill
-       select
+     - window and tap register, tap select with the horizontal blend,
+       vertical blend, rounding and fill select
    * - ``PreludeClocks``
      - 16
      - line setup to the first raster beat of the line, for two column
@@ -386,6 +386,15 @@ position of each row, and the count at the first active line of a frame is
 carried in the descriptors as ``ring_base``. Lines replayed before the first
 input VSYNC after reset have ``replay`` low and give idle outputs.
 
+The frame size, ``ring_base`` and the frame tag change only at a frame start.
+They are queued in a second ``gfbc_fifo`` of ``LD / 2`` entries, one entry for
+each replayed frame start, and the staging register takes them one clock after
+the rest of the descriptor and keeps them for the lines that follow. Two replayed frame starts are at least two lines apart, so that
+queue never holds more than ``LD / 2`` entries. When the first input VSYNC
+after reset rises inside a line, the first replayed line is not a frame start,
+and its ``ring_base`` is kept in a register of its own until the first frame
+start reaches the staging register.
+
 Every input frame takes an 8-bit tag at its VSYNC edge, which its descriptors
 carry. A geometry error is marked with the tag of the input frame being
 received when it is found, and the output frame shown from ``V`` takes the tag
@@ -444,10 +453,13 @@ reads and the writes.
        assertions
 
 Pixel ``p`` of a word, column ``16 w + p``, is in bits ``8 p + 7`` to ``8 p``.
-A word is pushed into its channel's write buffer (``gfbc_fifo`` of 8
-``ring_write_t``) at the end of the clock of the beat that completes it, or
-of the last beat of the line. A word of a line whose width is not a multiple
-of 16 holds unspecified pixels beyond the frame width.
+A word is pushed into its channel's write buffer (``gfbc_fifo`` of 8 words)
+at the end of the clock of the beat that completes it, or of the last beat of
+the line. A word of a line whose width is not a multiple of 16 holds
+unspecified pixels beyond the frame width. The three channels push each word
+together, so its bank and address are kept once, in an array of 8 entries
+beside the buffers, and each channel reads that array through its own
+one-hot head entry, which advances with its pops.
 
 Reads come first. The head of a write buffer is written in a clock in which
 no read is presented to its bank, and then only. The exception is the forced
@@ -493,6 +505,35 @@ The two requesters are never active in the same clock, because the control
 unit refuses a table access unless the engine is disabled in CTRL and in the
 output frame, and the transform runs only in enabled frames. An assertion in
 the top level checks it.
+
+Carry-save arithmetic
+---------------------
+
+The transform, the reciprocal, the coordinate unit and the filter take their
+sums of several operands from ``gfbc_reproject_arith_pkg``. Its functions
+work on 64-bit words. A caller zero-extends its operands and keeps the low
+bits of a result, which are exact modulo 2 to the power of its own width.
+
+.. list-table:: ``gfbc_reproject_arith_pkg`` functions
+   :header-rows: 1
+
+   * - function
+     - result
+   * - ``carry_save_compress(rows, count)``
+     - the first ``count`` of up to 28 rows reduced to a carry-save pair by
+       at most 7 levels of three-to-two compressors, grouping rows in
+       threes from row 0 and passing the rest down
+   * - ``segmented_add(sum, carry)``
+     - the sum of a pair in 8-bit segments, each segment carry passed on
+       through one gate (carry increment)
+   * - ``split_add(sum, carry, carry_in)``
+     - one part of a sum that is split over clocks, with its carry out in
+       the bit above the part
+
+Every loop in the package runs a count fixed by the package constants, so
+no operand and no change to a comparison or an index in a loop body can
+keep a loop running. Each unit checks at elaboration that its row count
+fits in 28 rows.
 
 Transform
 ---------
@@ -776,13 +817,16 @@ flops.
 
 The data of a read issued in clock ``s`` leaves the ring in ``s + 1`` and is
 registered at the fetcher's input, so no logic follows the macro output in
-that clock. It enters the bank's queue (one ``gfbc_fifo`` of 4 words per word
-parity) at the end of ``s + 2``. In clock ``t + 15`` the updates of the group
-move from the queue heads into the slot words, and in ``t + 16`` the slots
-are presented as the group window. A read issued in ``t + 13`` is still in the
-input register in ``t + 15`` and reaches its slot through the empty queue,
-which shows the word being pushed. The count of 4 includes the reads in the
-ring and in the input register, so the queue never holds more than 4 words.
+that clock. It enters the bank's queue at the end of ``s + 2``. The queue holds
+4 words of either word parity in the order they were read. In clock ``t + 15``
+the updates of the group move from the queue into the slot words, the low
+word from the oldest entry and the high word from the next. The entry of each
+word parity is selected in ``t + 14`` from the pops of ``t + 15``, so each
+head is an and-or of the entries under selects from flops. In ``t + 16`` the
+slots are presented as the group window. A read issued in ``t + 13`` is still in the
+input register in ``t + 15`` and reaches its slot straight from that
+register. The count of 4 includes the reads in the ring and in the input
+register, so the queue never holds more than 4 words.
 
 With the first read in ``t + 5``, the read-deadline proof of the interface
 specification takes ``s_k = max(t_k + 5, a_(k-4) + 1, s_(k-1) + 1)``. Its
@@ -804,11 +848,15 @@ a single flop would drive every bit of the window multiplexer.
 Tap records
 ~~~~~~~~~~~
 
-The lane records travel 16 clocks with the group. In ``t + 16`` each becomes
-a ``tap_lane_t``: ``blend`` is set for a blended lane whose taps lie inside
-the window and whose words are present, ``row_top`` is ``r0 - a``,
-``row_step`` is set when the lower tap is the next row, ``col_left`` is
-``c0 - 16 w0`` and ``col_step`` is set when the right tap is the next column.
+The lane records travel 16 clocks with the group. In ``t + 3`` each lane is
+placed in the window: ``row_top`` is ``r0 - a``, ``row_step`` is set when the
+lower tap is the next row, ``col_left`` is ``c0 - 16 w0`` and ``col_step`` is
+set when the right tap is the next column. From ``t + 5`` a lane carries only
+this ``tap_lane_t``, whose ``blend`` bit marks a blended lane inside the
+window, and the group carries one bit for a blended lane outside it, which
+gives ``window_error_o``. The window words a lane uses are decoded from its
+record in ``t + 14``. In ``t + 16`` ``blend`` stays set only where those
+words are present.
 
 Filter
 ------
@@ -845,11 +893,25 @@ low.
      - ``pixel_t [PPC]``
      - blended pixels in clock ``t + 4``
 
-Stage 1 selects the taps. Stage 2 forms both horizontal blends in carry-save
-form. Stage 3 forms the vertical blend with its rounding constant in
-carry-save form, straight from the carry-save rows. Stage 4 adds it, with the
-high bits added both with and without the carry of the low bits, and selects
-the fill. Each blend ``a (32 - f) + b f`` is summed as
+Stage 1 registers the window words, the blend flags and the fractions of
+every lane, and eight copies of the tap positions of every lane (rows
+``row_top`` and ``row_top + row_step``, columns ``col_left`` and
+``col_left + col_step``), one for each bit of a channel value. Stage 2
+selects bit ``b`` of the four taps under copy ``b`` and forms both
+horizontal blends in carry-save form. Stage 3 forms the vertical blend with
+its rounding constant in carry-save form, straight from the carry-save rows.
+Stage 4 adds it with ``segmented_add`` and selects the fill. Each blend ``a (32 - f) + b f`` is summed as
 ``32 a + f b + f ~a + f``, so no subtraction comes before the partial
 products, and a row in carry-save form gives two terms for each of ``a`` and
 ``b``. The sums are taken modulo ``2^18``, which holds every blend exactly.
+
+The copies are there because each bit of a tap record, taken straight from
+the fetch, drove 514 selects. Since the copies can only be loaded a clock
+after the fetch presents the records, the window words wait a clock with
+them, and the tap select shares stage 2 with the horizontal blend. The
+filter latency therefore stays at 4 clocks and ``D`` is unchanged. The
+copies are kept by the ``keep`` attribute, and an assertion checks that
+every copy equals the positions registered from the tap records. The extra
+stage costs 3,264 flops at PPC 4 (2,304 window bits, 1,344 position copies
+and 132 bits of flags and fractions, less the 516 bits of the former tap
+register).
