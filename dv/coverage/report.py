@@ -7,7 +7,6 @@ import re
 import sys
 from collections import defaultdict
 
-COVER_FILE = "dv/tb/tb_cover.sv"
 BRANCH_ARMS = {"case", "if", "else", "elsif"}
 
 
@@ -93,6 +92,15 @@ def ranges(numbers):
     return ", ".join(f"{a}" if a == b else f"{a}-{b}" for a, b in groups)
 
 
+# rtl/<unit>/<file> counts to its folder, and a block in one folder counts per file
+def unit_of(path, per_file):
+    if not per_file:
+        return path.split("/")[1]
+    stem = path.rsplit("/", 1)[-1].rsplit(".", 1)[0]
+    prefix = per_file + "_"
+    return stem[len(prefix):] if stem.startswith(prefix) else "top"
+
+
 def percent(hit, total):
     return 100.0 * hit / total if total else 100.0
 
@@ -103,7 +111,13 @@ def main():
     parser.add_argument("--exclusions", required=True)
     parser.add_argument("--target", type=float, default=90.0)
     parser.add_argument("--uncovered", required=True)
+    parser.add_argument("--rtl", default="rtl/", help="path prefix of the files counted")
+    parser.add_argument("--cover-file", default="dv/tb/tb_cover.sv")
+    parser.add_argument("--per-file", metavar="PREFIX",
+                        help="one unit per file, named without PREFIX_")
+    parser.add_argument("--title", default="", help="prefix of the summary lines")
     args = parser.parse_args()
+    title = args.title + " " if args.title else ""
 
     rules = read_exclusions(args.exclusions)
     cache = {}
@@ -114,10 +128,10 @@ def main():
     # per source line and branch arm, merged over instances
     for point in read_points(args.dat):
         path = point["f"]
-        if path == COVER_FILE and point["t"] == "user":
+        if path == args.cover_file and point["t"] == "user":
             covers[point["o"]] = covers.get(point["o"], 0) + point["count"]
             continue
-        if not path.startswith("rtl/") or point["t"] not in ("line", "branch"):
+        if not path.startswith(args.rtl) or point["t"] not in ("line", "branch"):
             continue
         if point["t"] == "branch" or point["o"] in BRANCH_ARMS:
             key = (int(point["l"]), point["n"], point["o"])
@@ -130,20 +144,20 @@ def main():
     # per unit
     units = defaultdict(lambda: [0, 0, 0, 0])
     for path in sorted(set(lines) | set(branches)):
-        unit = units[path.split("/")[1]]
+        unit = units[unit_of(path, args.per_file)]
         unit[0] += sum(1 for count in lines[path].values() if count)
         unit[1] += len(lines[path])
         unit[2] += sum(1 for count in branches[path].values() if count)
         unit[3] += len(branches[path])
     total = [sum(unit[i] for unit in units.values()) for i in range(4)]
 
-    print(f"{'unit':<12}{'lines':>16}{'%':>8}{'branches':>16}{'%':>8}")
+    print(f"{title}{'unit':<12}{'lines':>16}{'%':>8}{'branches':>16}{'%':>8}")
     for name, unit in sorted(units.items()) + [("total", total)]:
-        print(f"{name:<12}{unit[0]:>7} / {unit[1]:<6}{percent(unit[0], unit[1]):>8.1f}"
+        print(f"{title}{name:<12}{unit[0]:>7} / {unit[1]:<6}{percent(unit[0], unit[1]):>8.1f}"
               f"{unit[2]:>7} / {unit[3]:<6}{percent(unit[2], unit[3]):>8.1f}")
 
     missed = sorted(name for name, count in covers.items() if count == 0)
-    print(f"cover points: {len(covers) - len(missed)} of {len(covers)} hit")
+    print(f"{title}cover points: {len(covers) - len(missed)} of {len(covers)} hit")
     for name in missed:
         print(f"  missed {name}")
 
@@ -166,9 +180,9 @@ def main():
     if missed:
         failures.append(f"{len(missed)} cover points missed")
     if failures:
-        print(f"coverage FAIL: {', '.join(failures)} (target {args.target:.0f}%)")
+        print(f"{title}coverage FAIL: {', '.join(failures)} (target {args.target:.0f}%)")
         return 1
-    print(f"coverage PASS: target {args.target:.0f}%")
+    print(f"{title}coverage PASS: target {args.target:.0f}%")
     return 0
 
 
