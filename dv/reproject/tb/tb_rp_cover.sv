@@ -9,6 +9,7 @@ module tb_rp_cover
     input logic rst_ni,
     input logic rst_n,
 
+    input logic                    vid_hsync_i,
     input logic                    vid_vsync_i,
     input logic                    out_vsync_o,
     input gfbc_reproject_apb_req_t apb_req_i,
@@ -112,11 +113,17 @@ module tb_rp_cover
   logic rst_ni_q;
   logic rst_n_q;
   logic enabled_q;
+  // set once the first reset has ended, so that a later reset can be told from it and from the
+  // unknown values before it
+  /* verilator lint_off PROCASSINIT */
+  bit   started = 1'b0;
+  /* verilator lint_on PROCASSINIT */
 
   always_ff @(posedge clk_i) begin
     rst_ni_q  <= rst_ni;
     rst_n_q   <= rst_n;
     enabled_q <= rst_n && settings.enable;
+    if (rst_n) started <= 1'b1;
   end
 
   // clock V is the first with out_vsync_o high at the pins
@@ -124,11 +131,13 @@ module tb_rp_cover
   logic out_start;
   logic reset_fall;
   logic reset_ended;
+  logic rerun;
 
-  assign vsync_rise  = vid_vsync_i && !vid_vsync_q;
-  assign out_start   = out_vsync_o && !out_vsync_q;
-  assign reset_fall  = !rst_ni && rst_ni_q;
+  assign vsync_rise = vid_vsync_i && !vid_vsync_q;
+  assign out_start = out_vsync_o && !out_vsync_q;
+  assign reset_fall = !rst_ni && rst_ni_q && started;
   assign reset_ended = rst_n && !rst_n_q;
+  assign rerun = reset_ended && started;
 
   // column of lane 0, counted over the beats of the line
   int unsigned beat;
@@ -338,7 +347,13 @@ module tb_rp_cover
   cover property (@(posedge clk_i)
       reset_fall && apb_req_i.psel && apb_req_i.penable && apb_req_i.pwrite && addr == RegCommit);
   apb_after_reset_c :
-  cover property (@(posedge clk_i) reset_ended && setup);
+  cover property (@(posedge clk_i) rerun && setup);
+  apb_write_after_reset_c :
+  cover property (@(posedge clk_i) rerun && setup && apb_req_i.pwrite);
+  line_after_reset_c :
+  cover property (@(posedge clk_i) rerun && vid_hsync_i);
+  frame_after_reset_c :
+  cover property (@(posedge clk_i) rerun && vid_vsync_i);
   // verilog_format: on
   /* verilator lint_on SYNCASYNCNET */
 
@@ -350,6 +365,7 @@ bind gfbc_reproject tb_rp_cover #(
     .clk_i          (clk_i),
     .rst_ni         (rst_ni),
     .rst_n          (rst_n),
+    .vid_hsync_i    (vid_hsync_i),
     .vid_vsync_i    (vid_vsync_i),
     .out_vsync_o    (out_vsync_o),
     .apb_req_i      (apb_req_i),
