@@ -1184,6 +1184,274 @@ none.
 Every geometry case runs a frame within the limits, the broken frame and
 another frame within the limits, and reads and clears STATUS.GEOMETRY.
 
+Cover points
+~~~~~~~~~~~~
+
+The cover points of the engine are ``cover property`` statements in
+``dv/reproject/tb/tb_rp_cover.sv``, bound into ``gfbc_reproject``. They
+observe its ports and the signals between its units, never the inside of a
+unit. ``V`` is the first clock in which ``out_vsync_o`` is high at the pins,
+and an APB access is counted in the clock of its access phase in which PREADY
+is high. A reset in the table below is one that falls after the first reset
+has ended, so the reset at the start of every case does not count.
+
+.. list-table::
+   :header-rows: 1
+
+   * - cover point
+     - hit when
+   * - ``range_set_c``, ``window_set_c``, ``late_set_c``,
+       ``geometry_set_c``, ``pose_set_c``, ``out_frame_set_c``,
+       ``in_frame_set_c``
+     - the event of that STATUS bit is signalled to the registers
+   * - ``forced_write_c``
+     - a ring write takes its bank ahead of the fetches
+   * - ``position_blend_c``
+     - a position is blended
+   * - ``position_past_width_c``
+     - a position is filled because ``X >= W``
+   * - ``position_outside_c``
+     - a position with ``X < W`` is filled because its source is outside
+       the frame
+   * - ``position_range_c``
+     - a position is filled for reach
+   * - ``position_invalid_vertex_c``
+     - a position is filled because a vertex of its cell is invalid
+   * - ``blend_last_column_c``, ``blend_last_row_c``
+     - a blended position repeats the last column or the last row
+   * - ``frame_disabled_c``
+     - an output frame starts disabled
+   * - ``frame_mode_c``, ``band_mode_c``
+     - an enabled frame in frame mode follows a disabled one, or an enabled
+       frame in band mode follows one that is not
+   * - ``enable_off_c``, ``band_off_c``
+     - an enabled frame is followed by a disabled one, or a band mode frame by
+       an enabled frame in frame mode
+   * - ``transform_row_0_c``
+     - vertex row 0 starts in ``V + 1``
+   * - ``transform_row_1_c``, ``transform_band_row_c``
+     - vertex row 1, or a later row, starts
+   * - ``commit_zero_c``
+     - COMMIT is written with bit 0 clear
+   * - ``commit_before_transform_c``, ``commit_at_transform_c``,
+       ``commit_after_transform_c``
+     - in band mode, COMMIT one clock before, in or one clock after the
+       start of a vertex row (row 2 or later for the clock of the start)
+   * - ``commit_at_row_1_c``
+     - in band mode, COMMIT in the clock in which vertex row 1 starts
+   * - ``commit_at_vsync_frame_c``, ``commit_at_vsync_band_c``
+     - COMMIT in ``V`` of a frame in frame mode, or in band mode
+   * - ``pose_at_transform_c``, ``pose_at_vsync_c``
+     - a POSE register is written in the clock of a vertex row start, or in
+       ``V``
+   * - ``ctrl_at_vsync_c``, ``fill_at_vsync_c``
+     - CTRL or FILL is written in ``V``
+   * - ``vsync_in_and_out_c``
+     - ``vid_vsync_i`` rises at the pins in ``V``
+   * - ``size_at_input_vsync_c``, ``size_after_input_vsync_c``
+     - FRAME_SIZE is written in the clock in which ``vid_vsync_i`` rises at
+       the pins, or one clock later
+   * - ``size_clamped_c``
+     - FRAME_SIZE is written with a width below 320 or above ``max_width``, or
+       a height of zero or above ``max_height``
+   * - ``mesh_write_c``, ``mesh_read_c``
+     - the vertex table takes a write or a read
+   * - ``mesh_last_entry_c``
+     - entry ``ENTRIES - 1`` is accessed
+   * - ``mesh_refused_ctrl_c``, ``mesh_refused_active_c``
+     - a MESH_DATA setup phase while only CTRL.ENABLE, or only the enable of
+       the current output frame, is set
+   * - ``mesh_refused_address_c``
+     - a MESH_DATA setup phase with MESH_ADDR at ENTRIES or above
+   * - ``mesh_at_vsync_disabling_c``
+     - a MESH_DATA setup phase in a ``V`` that takes CTRL.ENABLE 0 while the
+       current frame is enabled
+   * - ``clear_range_at_event_c``, ``clear_out_frame_at_event_c``,
+       ``clear_in_frame_at_event_c``
+     - the W1C of that STATUS bit is in the clock of its event
+   * - ``range_count_write_at_range_c``
+     - RANGE_COUNT is written in a clock with pixels filled for reach
+   * - ``out_frames_read_at_vsync_c``, ``out_line_read_at_line_c``
+     - OUT_FRAMES is read in ``V``, or OUT_LINE in the clock of its increment
+   * - ``irq_enable_write_c``
+     - IRQ_EN is written
+   * - ``irq_c``
+     - ``irq_o`` rises
+   * - ``slverr_c``
+     - an access ends with PSLVERR
+   * - ``reset_in_enabled_frame_c``
+     - ``rst_ni`` falls while the current output frame is enabled
+   * - ``reset_in_commit_c``
+     - ``rst_ni`` falls in the access phase of a COMMIT write
+   * - ``apb_after_reset_c``, ``apb_write_after_reset_c``
+     - an APB setup phase, or the setup phase of a write, in the first clock
+       after a reset
+   * - ``line_after_reset_c``, ``frame_after_reset_c``
+     - ``vid_hsync_i`` or ``vid_vsync_i`` high in the first clock after a
+       reset
+
+A cover point that several channels, lanes or banks could hit is one
+statement over all of them, so it has one count.
+
+Coverage
+~~~~~~~~
+
+The cases of ``make test-reproject`` run on the four builds compiled with
+Verilator's line and cover point counters, and ``make coverage`` merges their
+coverage files apart from the codec's (see the coverage notes in
+``dv/coverage``). The target is 90% of the lines and 90% of the branches of
+``rtl/reproject``, and every cover point above hit. The assertion blocks are
+excluded for the same reason as in the codec. No other part of the engine is
+excluded. The common cells in ``rtl/common`` are counted with the codec.
+
+The cases below were added for conditions that no other case reached.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 55 20
+
+   * - case
+     - what it shows
+     - cover points
+   * - ``cov_late_forced``
+     - a 1920x40 frame at a horizontal scale of 1.95 with a zigzag vertex
+       table whose ``v`` swings 12 lines, past the limits, then a disabled
+       frame and a frame within the limits, both exact
+     - ``late_set_c``, ``window_set_c``, ``forced_write_c``
+   * - ``cov_commit_row_one``
+     - COMMIT in band mode in the clock in which vertex row 1 starts and one
+       clock before it
+     - ``commit_at_row_1_c``
+   * - ``cov_vsync_access``
+     - POSE2, CTRL and FILL written and OUT_FRAMES read in ``V``, COMMIT
+       written with bit 0 clear, and MESH_DATA refused while only CTRL is
+       enabled
+     - ``pose_at_vsync_c``, ``ctrl_at_vsync_c``, ``fill_at_vsync_c``,
+       ``out_frames_read_at_vsync_c``, ``mesh_refused_ctrl_c``
+   * - ``cov_vsync_meet``
+     - 320x12 frames on a pattern of 17 lines whose last front porch line is
+       64 clocks long, so that every input VSYNC rises in the output ``V`` of
+       the frame before
+     - ``vsync_in_and_out_c``
+   * - ``cov_reset_input_vsync``
+     - a reset in an enabled frame that ends with ``vid_vsync_i`` rising and
+       an IRQ_EN write set up in the first clock after it. The frame that
+       starts there takes the reset size of FRAME_SIZE and breaks G7, and
+       the next frame is exact
+     - ``apb_write_after_reset_c``, ``frame_after_reset_c``
+
+The figures below were measured by ``make coverage COV_BLOCKS=reproject`` on
+all 44 cases, all of which passed. Lines and branches are counted after the
+exclusions, and a unit is one file (``top`` is ``gfbc_reproject.sv``).
+
+.. list-table:: Measured coverage of the reprojection engine
+   :header-rows: 1
+
+   * - unit
+     - lines
+     - line %
+     - branches
+     - branch %
+   * - control
+     - 215 / 224
+     - 96.0
+     - 95 / 98
+     - 96.9
+   * - coord
+     - 289 / 289
+     - 100.0
+     - 68 / 68
+     - 100.0
+   * - fetch
+     - 5 / 5
+     - 100.0
+     - 2 / 2
+     - 100.0
+   * - fetch_bank
+     - 55 / 55
+     - 100.0
+     - 14 / 14
+     - 100.0
+   * - fetch_channel
+     - 109 / 109
+     - 100.0
+     - 14 / 14
+     - 100.0
+   * - fetch_window
+     - 262 / 262
+     - 100.0
+     - 40 / 40
+     - 100.0
+   * - filter
+     - 126 / 126
+     - 100.0
+     - 16 / 16
+     - 100.0
+   * - mesh
+     - 21 / 21
+     - 100.0
+     - 12 / 12
+     - 100.0
+   * - reciprocal
+     - 97 / 97
+     - 100.0
+     - 16 / 16
+     - 100.0
+   * - ring
+     - 40 / 43
+     - 93.0
+     - 10 / 13
+     - 76.9
+   * - timing
+     - 295 / 295
+     - 100.0
+     - 119 / 120
+     - 99.2
+   * - top
+     - 18 / 18
+     - 100.0
+     - 8 / 8
+     - 100.0
+   * - transform
+     - 204 / 206
+     - 99.0
+     - 41 / 43
+     - 95.3
+   * - total
+     - 1736 / 1750
+     - 99.2
+     - 455 / 464
+     - 98.1
+
+All 60 cover points were hit, and line and branch coverage meet the target.
+No case before ``cov_late_forced`` set WINDOW or LATE or forced a ring write
+at the top level.
+
+The uncovered points have these causes. Verilator does not count a
+``return`` inside an ``if`` or a ``case`` item of a function, so the clamps of
+FRAME_SIZE in the control unit, the channel select of the ring's word
+assembly and the saturation of a transformed vertex show as uncovered lines
+and arms. The FRAME_SIZE clamps are shown by ``size_clamped_c`` and the
+channel select by every blended pixel, but no case is known to saturate a
+vertex, which needs a position beyond 2^15 pixels. The function that unpacks
+the identity pose of the control unit is evaluated only for the reset value
+of the pending registers and never runs. The saturation of RANGE_COUNT needs
+2^32 filled pixels, about 10^9 clocks, and is not reachable in simulation
+time. The one uncovered arm of the timing unit is an input frame whose VSYNC
+line has DE, which breaks G2. The generator's G2 break puts DE into the HSYNC
+of active line 0 only, so no case reaches it.
+
+The counters were measured on one machine with a load average of 16 to 20 on
+its 8 cores from other jobs, with the cover points compiled into both kinds of
+build. The four builds, one after another with one compile job each, took 233 s
+(207 s of CPU time) without counters and 330 s (267 s) with them. The 39 cases
+that precede the coverage cases, three at a time, took 87 s with 239 s of
+simulation in all on the plain builds, and 102 s with 278 s of simulation on
+the instrumented builds, about 16% more. The five coverage cases add 22 s of
+simulation. ``make test-reproject`` runs on the instrumented builds and ``make
+coverage`` reuses its coverage files, so each case runs once in ``make
+check``.
+
 Ring and fetch testbench
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
