@@ -1340,8 +1340,8 @@ The cases below were added for conditions that no other case reached.
        the next frame is exact
      - ``apb_write_after_reset_c``, ``frame_after_reset_c``
 
-The figures below were measured by ``make coverage COV_BLOCKS=reproject`` on
-all 44 cases, all of which passed. Lines and branches are counted after the
+The figures below were measured by ``make coverage`` on all 44 cases of the
+engine, all of which passed. Lines and branches are counted after the
 exclusions, and a unit is one file (``top`` is ``gfbc_reproject.sv``).
 
 .. list-table:: Measured coverage of the reprojection engine
