@@ -130,13 +130,17 @@ module tb_rp_cover
   logic vsync_rise;
   logic out_start;
   logic reset_fall;
+  logic reset_rise;
   logic reset_ended;
   logic rerun;
+  logic mesh_read_setup;
 
   assign vsync_rise = vid_vsync_i && !vid_vsync_q;
   assign out_start = out_vsync_o && !out_vsync_q;
   assign reset_fall = !rst_ni && rst_ni_q && started;
+  assign reset_rise = rst_ni && !rst_ni_q && started;
   assign reset_ended = rst_n && !rst_n_q;
+  assign mesh_read_setup = setup && !apb_req_i.pwrite && addr == RegMeshData;
   assign rerun = reset_ended && started;
 
   // column of lane 0, counted over the beats of the line
@@ -346,6 +350,10 @@ module tb_rp_cover
   reset_in_commit_c :
   cover property (@(posedge clk_i)
       reset_fall && apb_req_i.psel && apb_req_i.penable && apb_req_i.pwrite && addr == RegCommit);
+  mesh_read_at_reset_fall_c :
+  cover property (@(posedge clk_i) reset_fall && mesh_read_setup);
+  mesh_read_at_reset_rise_c :
+  cover property (@(posedge clk_i) reset_rise && mesh_read_setup);
   apb_after_reset_c :
   cover property (@(posedge clk_i) rerun && setup);
   apb_write_after_reset_c :
