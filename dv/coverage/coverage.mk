@@ -56,6 +56,7 @@ coverage: python
 		--exclusions dv/coverage/exclusions.txt --target $(COV_TARGET) \
 		--uncovered $(RP_COV_DIR)/uncovered.txt --rtl rtl/reproject/ \
 		--cover-file dv/reproject/tb/tb_rp_cover.sv --per-file gfbc_reproject \
+		--files 'rtl/reproject/*.sv' \
 		--title reproject || rp_rc=1;) \
 	echo "coverage: $$(( $$(date +%s) - start )) s wall time"; \
 	test $$cases_rc -eq 0 && test $$codec_rc -eq 0 && test $$rp_rc -eq 0

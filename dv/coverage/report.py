@@ -3,6 +3,7 @@
 
 import argparse
 import fnmatch
+import glob
 import re
 import sys
 from collections import defaultdict
@@ -116,6 +117,7 @@ def main():
     parser.add_argument("--per-file", metavar="PREFIX",
                         help="one unit per file, named without PREFIX_")
     parser.add_argument("--title", default="", help="prefix of the summary lines")
+    parser.add_argument("--files", help="glob of the block's RTL files, to name those without points")
     args = parser.parse_args()
     title = args.title + " " if args.title else ""
 
@@ -155,6 +157,14 @@ def main():
     for name, unit in sorted(units.items()) + [("total", total)]:
         print(f"{title}{name:<12}{unit[0]:>7} / {unit[1]:<6}{percent(unit[0], unit[1]):>8.1f}"
               f"{unit[2]:>7} / {unit[3]:<6}{percent(unit[2], unit[3]):>8.1f}")
+
+    # a file that Verilator gave no point stays out of the figures, so it is named
+    if args.files:
+        seen = set(lines) | set(branches)
+        unseen = sorted(path for path in glob.glob(args.files)
+                        if path not in seen and not excluded(rules, cache, path, 0))
+        if unseen:
+            print(f"{title}files without coverage points: {' '.join(unseen)}")
 
     missed = sorted(name for name, count in covers.items() if count == 0)
     print(f"{title}cover points: {len(covers) - len(missed)} of {len(covers)} hit")
