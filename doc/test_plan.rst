@@ -1372,6 +1372,9 @@ has ended, so the reset at the start of every case does not count.
      - ``rst_ni`` falls while the current output frame is enabled
    * - ``reset_in_commit_c``
      - ``rst_ni`` falls in the access phase of a COMMIT write
+   * - ``mesh_read_at_reset_fall_c``, ``mesh_read_at_reset_rise_c``
+     - the setup phase of a MESH_DATA read in the clock in which ``rst_ni``
+       falls, or in the clock in which it rises
    * - ``apb_after_reset_c``, ``apb_write_after_reset_c``
      - an APB setup phase, or the setup phase of a write, in the first clock
        after a reset
@@ -1402,26 +1405,12 @@ The cases below were added for conditions that no other case reached.
    * - case
      - what it shows
      - cover points
-   * - ``cov_late_forced``
-     - a 1920x40 frame at a horizontal scale of 1.95 with a zigzag vertex
-       table whose ``v`` swings 12 lines, past the limits, then a disabled
-       frame and a frame within the limits, both exact
-     - ``late_set_c``, ``window_set_c``, ``forced_write_c``
-   * - ``cov_commit_row_one``
-     - COMMIT in band mode in the clock in which vertex row 1 starts and one
-       clock before it
-     - ``commit_at_row_1_c``
    * - ``cov_vsync_access``
-     - POSE2, CTRL and FILL written and OUT_FRAMES read in ``V``, COMMIT
-       written with bit 0 clear, and MESH_DATA refused while only CTRL is
-       enabled
-     - ``pose_at_vsync_c``, ``ctrl_at_vsync_c``, ``fill_at_vsync_c``,
-       ``out_frames_read_at_vsync_c``, ``mesh_refused_ctrl_c``
-   * - ``cov_vsync_meet``
-     - 320x12 frames on a pattern of 17 lines whose last front porch line is
-       64 clocks long, so that every input VSYNC rises in the output ``V`` of
-       the frame before
-     - ``vsync_in_and_out_c``
+     - POSE2 written and OUT_FRAMES read in ``V``, CTRL and FILL written in
+       ``V``, COMMIT written with bit 0 clear, and MESH_DATA refused while
+       only CTRL is enabled
+     - ``pose_at_vsync_c``, ``out_frames_read_at_vsync_c``,
+       ``mesh_refused_ctrl_c``
    * - ``cov_reset_input_vsync``
      - a reset in an enabled frame that ends with ``vid_vsync_i`` rising and
        an IRQ_EN write set up in the first clock after it. The frame that
@@ -1429,7 +1418,7 @@ The cases below were added for conditions that no other case reached.
        the next frame is exact
      - ``apb_write_after_reset_c``, ``frame_after_reset_c``
 
-The figures below were measured by ``make coverage`` on all 44 cases of the
+The figures below were measured by ``make coverage`` on all 52 cases of the
 engine, all of which passed. Lines and branches are counted after the
 exclusions, and a unit is one file (``top`` is ``gfbc_reproject.sv``).
 
@@ -1447,9 +1436,9 @@ exclusions, and a unit is one file (``top`` is ``gfbc_reproject.sv``).
      - 95 / 98
      - 96.9
    * - coord
-     - 289 / 289
+     - 278 / 278
      - 100.0
-     - 68 / 68
+     - 62 / 62
      - 100.0
    * - fetch
      - 5 / 5
@@ -1457,24 +1446,24 @@ exclusions, and a unit is one file (``top`` is ``gfbc_reproject.sv``).
      - 2 / 2
      - 100.0
    * - fetch_bank
-     - 55 / 55
+     - 88 / 88
      - 100.0
-     - 14 / 14
+     - 18 / 18
      - 100.0
    * - fetch_channel
-     - 109 / 109
+     - 129 / 129
      - 100.0
      - 14 / 14
      - 100.0
    * - fetch_window
-     - 262 / 262
+     - 260 / 260
      - 100.0
      - 40 / 40
      - 100.0
    * - filter
-     - 126 / 126
+     - 92 / 92
      - 100.0
-     - 16 / 16
+     - 8 / 8
      - 100.0
    * - mesh
      - 21 / 21
@@ -1482,19 +1471,19 @@ exclusions, and a unit is one file (``top`` is ``gfbc_reproject.sv``).
      - 12 / 12
      - 100.0
    * - reciprocal
-     - 97 / 97
+     - 58 / 58
      - 100.0
-     - 16 / 16
+     - 12 / 12
      - 100.0
    * - ring
-     - 40 / 43
-     - 93.0
-     - 10 / 13
-     - 76.9
+     - 58 / 61
+     - 95.1
+     - 18 / 21
+     - 85.7
    * - timing
-     - 295 / 295
+     - 336 / 336
      - 100.0
-     - 119 / 120
+     - 131 / 132
      - 99.2
    * - top
      - 18 / 18
@@ -1502,19 +1491,25 @@ exclusions, and a unit is one file (``top`` is ``gfbc_reproject.sv``).
      - 8 / 8
      - 100.0
    * - transform
-     - 204 / 206
-     - 99.0
-     - 41 / 43
-     - 95.3
+     - 159 / 161
+     - 98.8
+     - 37 / 39
+     - 94.9
    * - total
-     - 1736 / 1750
+     - 1717 / 1731
      - 99.2
-     - 455 / 464
+     - 457 / 466
      - 98.1
 
-All 60 cover points were hit, and line and branch coverage meet the target.
-No case before ``cov_late_forced`` set WINDOW or LATE or forced a ring write
-at the top level.
+All 62 cover points were hit, and line and branch coverage meet the target.
+WINDOW, LATE and the forced write are reached only by
+``forced_write_recovery``.
+
+Verilator gives the carry-save functions of ``gfbc_reproject_arith_pkg.sv``
+no line or branch point, so that file is not in the figures, although every
+enabled pixel passes through it. ``gfbc_reproject_pkg.sv`` holds types,
+constants and sizing functions that are evaluated only in parameter
+expressions. The report names both files.
 
 The uncovered points have these causes. Verilator does not count a
 ``return`` inside an ``if`` or a ``case`` item of a function, so the clamps of
@@ -1536,8 +1531,9 @@ build. The four builds, one after another with one compile job each, took 233 s
 (207 s of CPU time) without counters and 330 s (267 s) with them. The 39 cases
 that precede the coverage cases, three at a time, took 87 s with 239 s of
 simulation in all on the plain builds, and 102 s with 278 s of simulation on
-the instrumented builds, about 16% more. The five coverage cases add 22 s of
-simulation. ``make test-reproject`` runs on the instrumented builds and ``make
+the instrumented builds, about 16% more. These figures were taken on the RTL
+before the shared carry-save functions and the new cases of the test list
+above. The two coverage cases add about 5 s of simulation. ``make test-reproject`` runs on the instrumented builds and ``make
 coverage`` reuses its coverage files, so each case runs once in ``make
 check``.
 
