@@ -1525,17 +1525,16 @@ time. The one uncovered arm of the timing unit is an input frame whose VSYNC
 line has DE, which breaks G2. The generator's G2 break puts DE into the HSYNC
 of active line 0 only, so no case reaches it.
 
-The counters were measured on one machine with a load average of 16 to 20 on
-its 8 cores from other jobs, with the cover points compiled into both kinds of
-build. The four builds, one after another with one compile job each, took 233 s
-(207 s of CPU time) without counters and 330 s (267 s) with them. The 39 cases
-that precede the coverage cases, three at a time, took 87 s with 239 s of
-simulation in all on the plain builds, and 102 s with 278 s of simulation on
-the instrumented builds, about 16% more. These figures were taken on the RTL
-before the shared carry-save functions and the new cases of the test list
-above. The two coverage cases add about 5 s of simulation. ``make test-reproject`` runs on the instrumented builds and ``make
-coverage`` reuses its coverage files, so each case runs once in ``make
-check``.
+The cost of the counters was measured on one machine with a load average of
+12 to 14 on its 8 cores from other jobs, with the cover points compiled into
+both kinds of build. The four builds, one after another with one compile job
+each, took 361 s (338 s of CPU time) without counters and 455 s (436 s) with
+them, 29% more CPU time. The 52 cases, three at a time, took 95 s with 253 s
+of simulation in all on the plain builds, and 129 s with 350 s of simulation
+on the instrumented builds, 38% more. The two coverage cases take about 5 s of
+simulation. ``make test-reproject`` runs on the instrumented builds and
+``make coverage`` reuses its coverage files, so each case runs once in
+``make check``.
 
 Ring and fetch testbench
 ~~~~~~~~~~~~~~~~~~~~~~~~
