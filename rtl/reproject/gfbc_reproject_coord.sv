@@ -151,12 +151,13 @@ module gfbc_reproject_coord
 
   // line
   logic line_enable_q;
+  logic [Channels-1:0][Ppc-1:0] lane_enable_q;
   row_t line_y_q;
   size_t line_width_q;
   size_t line_height_q;
   ring_pos_t line_ring_base_q;
   slot_t line_slot_q;
-  row_in_band_t line_row_q[Channels][Axes];
+  row_in_band_t [Channels-1:0][Axes-1:0] line_row_q;
   vertex_col_t last_column_q;
   logic bounds_load_q;
   logic bounds_select_q;
@@ -179,8 +180,8 @@ module gfbc_reproject_coord
   logic [ColumnArrive:1] arrive_q;
   logic sum_valid_q;
   logic low_valid_q;
-  logic value_load_q[Channels][Axes];
-  logic cell_load_q[Channels][Axes];
+  logic [Channels-1:0][Axes-1:0] value_load_q;
+  logic [Channels-1:0][Axes-1:0] cell_load_q;
   column_save_t [Channels-1:0][Axes-1:0] column_sum_q;
   logic [Channels-1:0] column_invalid_q[2];
   value_low_t [Channels-1:0][Axes-1:0] value_low_q;
@@ -202,7 +203,7 @@ module gfbc_reproject_coord
   logic beat_first;
   logic [VertexColWidth-1:0] beat_cell;
   cell_t select_q;
-  offset_t lane_offset_q[Channels][Ppc];
+  offset_t [Channels-1:0][Ppc-1:0] lane_offset_q;
   carry_save_t [Channels-1:0][Ppc-1:0][Axes-1:0] position_q;
   logic [Channels-1:0] position_invalid_q;
   source_low_t [Channels-1:0][Ppc-1:0][Axes-1:0] source_low_q;
@@ -233,6 +234,8 @@ module gfbc_reproject_coord
     end
   end
 
+  // kept apart from the row copies, which equal the low bits of the line
+  (* keep *)
   always_ff @(posedge clk_i) begin
     if (line_i.valid) begin
       line_y_q         <= line_i.y;
@@ -245,12 +248,28 @@ module gfbc_reproject_coord
   end
 
   // each channel and axis weighs its columns with its own copy of the row
-  (* keep *)
-  always_ff @(posedge clk_i) begin
-    if (line_i.valid) begin
-      for (int channel = 0; channel < Channels; channel++) begin
-        for (int axis = 0; axis < Axes; axis++) begin
+  for (genvar channel = 0; channel < Channels; channel++) begin : gen_row_channel
+    for (genvar axis = 0; axis < Axes; axis++) begin : gen_row_axis
+      (* keep *)
+      always_ff @(posedge clk_i) begin
+        if (line_i.valid) begin
           line_row_q[channel][axis] <= line_i.row_in_band;
+        end
+      end
+    end
+  end
+
+  // The identity select of every channel and lane comes from a copy of the line enable of its
+  // own, because the single flop drove over 500 loads. Each copy sits in an always_ff of its own
+  // with the keep attribute, or synthesis merges the copies.
+  for (genvar channel = 0; channel < Channels; channel++) begin : gen_enable_channel
+    for (genvar lane = 0; lane < Ppc; lane++) begin : gen_enable_lane
+      (* keep *)
+      always_ff @(posedge clk_i or negedge rst_n) begin
+        if (!rst_n) begin
+          lane_enable_q[channel][lane] <= 1'b0;
+        end else if (line_i.valid) begin
+          lane_enable_q[channel][lane] <= settings_i.enable;
         end
       end
     end
@@ -306,6 +325,8 @@ module gfbc_reproject_coord
   assign vertex_read_o = read_q;
 
   // column stages
+  // kept, because the low valid equals every copy of the value load and would merge into one
+  (* keep *)
   always_ff @(posedge clk_i or negedge rst_n) begin
     if (!rst_n) begin
       arrive_q    <= '0;
@@ -320,20 +341,23 @@ module gfbc_reproject_coord
 
   // The enables of the held column values and of the next cell are copied per channel and axis,
   // because one flop cannot drive the whole bank in a clock after placement.
-  (* keep *)
-  always_ff @(posedge clk_i or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int channel = 0; channel < Channels; channel++) begin
-        for (int axis = 0; axis < Axes; axis++) begin
+  for (genvar channel = 0; channel < Channels; channel++) begin : gen_load_channel
+    for (genvar axis = 0; axis < Axes; axis++) begin : gen_load_axis
+      (* keep *)
+      always_ff @(posedge clk_i or negedge rst_n) begin
+        if (!rst_n) begin
           value_load_q[channel][axis] <= 1'b0;
-          cell_load_q[channel][axis]  <= 1'b0;
+        end else begin
+          value_load_q[channel][axis] <= sum_valid_q;
         end
       end
-    end else begin
-      for (int channel = 0; channel < Channels; channel++) begin
-        for (int axis = 0; axis < Axes; axis++) begin
-          value_load_q[channel][axis] <= sum_valid_q;
-          cell_load_q[channel][axis]  <= low_valid_q;
+
+      (* keep *)
+      always_ff @(posedge clk_i or negedge rst_n) begin
+        if (!rst_n) begin
+          cell_load_q[channel][axis] <= 1'b0;
+        end else begin
+          cell_load_q[channel][axis] <= low_valid_q;
         end
       end
     end
@@ -438,10 +462,10 @@ module gfbc_reproject_coord
   end
 
   // each channel and lane takes its own copy of the pixel offset in the cell
-  (* keep *)
-  always_ff @(posedge clk_i) begin
-    for (int channel = 0; channel < Channels; channel++) begin
-      for (int lane = 0; lane < Ppc; lane++) begin
+  for (genvar channel = 0; channel < Channels; channel++) begin : gen_offset_channel
+    for (genvar lane = 0; lane < Ppc; lane++) begin : gen_offset_lane
+      (* keep *)
+      always_ff @(posedge clk_i) begin
         lane_offset_q[channel][lane] <= beat_offset | offset_t'(lane);
       end
     end
@@ -516,7 +540,7 @@ module gfbc_reproject_coord
             source_low_q[channel][lane][axis]
           };
         end
-        if (!line_enable_q) begin
+        if (!lane_enable_q[channel][lane]) begin
           source_q[channel][lane][AxisU] <=
               source_t'(pixel_col_t'(beat_q[3].x + pixel_col_t'(lane))) <<< SourceFrac;
           source_q[channel][lane][AxisV] <= source_t'(line_y_q) <<< SourceFrac;
@@ -673,6 +697,23 @@ module gfbc_reproject_coord
 
   RangeWithinGroup :
   assert property (@(posedge clk_i) disable iff (!rst_n) 32'(range_pixels_o) <= Ppc);
+
+  LaneEnableCopiesAgree :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+    lane_enable_q == {(Channels * Ppc) {line_enable_q}});
+
+  RowCopiesAgree :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+    line_i.valid |=> line_row_q == {(Channels * Axes) {line_row_q[0][AxisU]}});
+
+  LoadCopiesAgree :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+    value_load_q == {(Channels * Axes) {low_valid_q}} &&
+      cell_load_q == {(Channels * Axes) {cell_load_q[0][AxisU]}});
+
+  OffsetCopiesAgree :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+    beat_q[1].valid |-> lane_offset_q == {Channels{lane_offset_q[0]}});
   /* verilator lint_on SYNCASYNCNET */
 `endif
 
