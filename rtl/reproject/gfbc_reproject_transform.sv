@@ -68,6 +68,9 @@ module gfbc_reproject_transform
   localparam int unsigned QuotientShift = NumeratorShortFrac + RecipFrac - TransformedFrac;
   localparam int unsigned RoundedWidth = ProductWidth + 1 - QuotientShift;
   localparam int unsigned ColumnCopies = 2 * Channels;
+  localparam int unsigned SlotHalves = 2;
+  localparam int unsigned HalfU = 0;
+  localparam int unsigned HalfV = 1;
 
   typedef logic [ChannelIndexWidth-1:0] channel_index_t;
   typedef logic [VertexColWidth-1:0] vertex_col_t;
@@ -118,7 +121,7 @@ module gfbc_reproject_transform
 
   // homogeneous sums, each row with a copy of the position of its own
   vertex_pos_t position[Operands];
-  vertex_pos_t position_q[HomogeneousRows][Operands];
+  vertex_pos_t [HomogeneousRows-1:0][Operands-1:0] position_q;
   arith_rows_t product_rows[HomogeneousRows][Operands];
   arith_pair_t product[HomogeneousRows][Operands];
   numerator_pair_t product_q[HomogeneousRows][Operands];
@@ -127,10 +130,10 @@ module gfbc_reproject_transform
   numerator_pair_t sum_q[HomogeneousRows];
   wide_t homogeneous_total[HomogeneousRows];
   numerator_t homogeneous_q[HomogeneousRows];
+  logic [NumeratorRows-1:0] denominator_lead_q;
 
   // reciprocal and quotients
   logic normalize_in_domain;
-  logic normalize_half;
   mantissa_t normalize_mantissa;
   mantissa_t mantissa_q;
   pending_t pending_q[StageReciprocal:StageRound];
@@ -155,7 +158,7 @@ module gfbc_reproject_transform
   logic [BufferAddrWidth-1:0] buffer_addr[BandSlots];
   vertex_channels_t buffer_data[BandSlots];
   logic [ColumnCopies-1:0] column_valid_q;
-  slot_t [ColumnCopies-1:0] column_slot_q;
+  slot_t [ColumnCopies-1:0][SlotHalves-1:0] column_slot_q;
   vertex_column_t vertex_column_q;
 
   // read sequence, one entry a clock from the clock after the start
@@ -235,10 +238,12 @@ module gfbc_reproject_transform
 
   // each position bit selects a partial product row of every homogeneous row, so the copies
   // keep the select load down
-  (* keep *)
-  always_ff @(posedge clk_i) begin
-    for (int row = 0; row < HomogeneousRows; row++) begin
-      position_q[row] <= position;
+  for (genvar row = 0; row < HomogeneousRows; row++) begin : gen_position_copy
+    (* keep *)
+    always_ff @(posedge clk_i) begin
+      for (int operand = 0; operand < Operands; operand++) begin
+        position_q[row][operand] <= position[operand];
+      end
     end
   end
 
@@ -316,11 +321,19 @@ module gfbc_reproject_transform
     end
   end
 
+  // each numerator shift takes a copy of the leading denominator bit, which also selects the
+  // mantissa
+  for (genvar row = 0; row < NumeratorRows; row++) begin : gen_lead_copy
+    (* keep *)
+    always_ff @(posedge clk_i) begin
+      denominator_lead_q[row] <= homogeneous_total[RowW][DenominatorFrac];
+    end
+  end
+
   // denominator domain and mantissa
   always_comb begin
     normalize_in_domain = homogeneous_q[RowW][DenominatorWidth-1:DenominatorFrac+1] == '0 &&
         (homogeneous_q[RowW][DenominatorFrac] || homogeneous_q[RowW][DenominatorFrac-1]);
-    normalize_half = !homogeneous_q[RowW][DenominatorFrac];
     if (!normalize_in_domain) begin
       normalize_mantissa = mantissa_t'(1) << MantissaFrac;
     end else if (homogeneous_q[RowW][DenominatorFrac]) begin
@@ -336,7 +349,8 @@ module gfbc_reproject_transform
     pending_q[StageReciprocal].in_domain <= normalize_in_domain;
     for (int row = 0; row < NumeratorRows; row++) begin
       pending_q[StageReciprocal].numerator[row] <= numerator_scaled_t
-          '($signed(homogeneous_q[row][NumeratorWidth-1-:NumeratorShortWidth])) <<< normalize_half;
+          '($signed(homogeneous_q[row][NumeratorWidth-1-:NumeratorShortWidth])) <<<
+          !denominator_lead_q[row];
     end
     for (int stage = StageReciprocal + 1; stage <= StageRound; stage++) begin
       pending_q[stage] <= pending_q[stage-1];
@@ -464,7 +478,8 @@ module gfbc_reproject_transform
 
   // column read data
   // each channel of the top and bottom row loads under copies of the valid and slot of its own,
-  // because a single pair drove every enable and select of the column register
+  // because a single pair drove every enable and select of the column register, and the slot is
+  // copied again for the u and v halves of the vertex
   for (genvar copy = 0; copy < ColumnCopies; copy++) begin : gen_column_copy
     (* keep *)
     always_ff @(posedge clk_i or negedge rst_n) begin
@@ -475,20 +490,32 @@ module gfbc_reproject_transform
       end
     end
 
-    (* keep *)
-    always_ff @(posedge clk_i) begin
-      column_slot_q[copy] <= vertex_read_i.top_slot;
+    for (genvar half = 0; half < SlotHalves; half++) begin : gen_half
+      (* keep *)
+      always_ff @(posedge clk_i) begin
+        column_slot_q[copy][half] <= vertex_read_i.top_slot;
+      end
     end
   end
 
   always_ff @(posedge clk_i) begin
     for (int channel = 0; channel < Channels; channel++) begin
       if (column_valid_q[channel]) begin
-        vertex_column_q.top[channel] <= buffer_data[column_slot_q[channel]][channel];
+        vertex_column_q.top[channel].valid <=
+            buffer_data[column_slot_q[channel][HalfU]][channel].valid;
+        vertex_column_q.top[channel].u <= buffer_data[column_slot_q[channel][HalfU]][channel].u;
+        vertex_column_q.top[channel].v <= buffer_data[column_slot_q[channel][HalfV]][channel].v;
       end
       if (column_valid_q[Channels+channel]) begin
-        vertex_column_q.bottom[channel] <=
-            buffer_data[next_slot(column_slot_q[Channels+channel])][channel];
+        vertex_column_q.bottom[channel].valid <= buffer_data[next_slot(
+            column_slot_q[Channels+channel][HalfU]
+        )][channel].valid;
+        vertex_column_q.bottom[channel].u <= buffer_data[next_slot(
+            column_slot_q[Channels+channel][HalfU]
+        )][channel].u;
+        vertex_column_q.bottom[channel].v <= buffer_data[next_slot(
+            column_slot_q[Channels+channel][HalfV]
+        )][channel].v;
       end
     end
   end
@@ -546,6 +573,24 @@ module gfbc_reproject_transform
   ReadNotWritten :
   assert property (@(posedge clk_i) disable iff (!rst_n)
     start_i.rules_kept |-> (buffer_write & buffer_read) == '0);
+
+  PositionCopiesAgree :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+    stage_valid_q[StagePosition] |-> position_q[RowV] == position_q[RowU] &&
+      position_q[RowW] == position_q[RowU]);
+
+  LeadCopiesAgree :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+    stage_valid_q[StageHomogeneous] |->
+      denominator_lead_q == {NumeratorRows{homogeneous_q[RowW][DenominatorFrac]}});
+
+  ColumnValidCopiesAgree :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+    column_valid_q == {ColumnCopies{column_valid_q[0]}});
+
+  ColumnSlotCopiesAgree :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+    column_valid_q[0] |-> column_slot_q == {(ColumnCopies * SlotHalves) {column_slot_q[0][HalfU]}});
   /* verilator lint_on SYNCASYNCNET */
 `endif
 
