@@ -50,6 +50,13 @@ module gfbc_reproject_control
   localparam logic [OutLineWidth-1:0] OutLineLast = '1;
   localparam counter_t CounterLast = '1;
 
+  // pose slices, each with its own commit load and frame select
+  localparam int unsigned PoseBits = $bits(pose_t);
+  localparam int unsigned PoseSlices = 4;
+  localparam int unsigned PoseSliceBits = (PoseBits + PoseSlices - 1) / PoseSlices;
+  localparam int unsigned PoseTopSlice = PoseSlices - 1;
+  localparam int unsigned PoseTopLow = PoseTopSlice * PoseSliceBits;
+
   typedef logic [CoefWidth-1:0] coef_t;
   typedef coef_t [PoseRegisters-1:0] coefs_t;
   typedef logic [PoseIndexWidth-1:0] pose_index_t;
@@ -113,7 +120,9 @@ module gfbc_reproject_control
   logic mesh_read_q;
   logic mesh_accept_q;
   logic commit_load_q;
+  logic [PoseTopSlice-1:0] commit_copy_q;
   logic commit_setup;
+  logic [PoseBits-1:0] pending_pose;
   logic [WordAddrWidth-1:0] read_word_q;
   logic [ApbDataWidth-1:0] read_value;
   // reserved bits ignore writes
@@ -374,11 +383,36 @@ module gfbc_reproject_control
     end
   end
 
+  // The commit flop loads the top slice of the committed pose and a copy of it loads each
+  // slice below, because one flop cannot drive all 180 enables.
+  assign pending_pose = pose_of(pending_q);
+
   always_ff @(posedge clk_i or negedge rst_n) begin
     if (!rst_n) begin
-      committed_q <= PoseIdentity;
+      committed_q[PoseBits-1:PoseTopLow] <= PoseIdentity[PoseBits-1:PoseTopLow];
     end else if (commit_load_q) begin
-      committed_q <= pose_of(pending_q);
+      committed_q[PoseBits-1:PoseTopLow] <= pending_pose[PoseBits-1:PoseTopLow];
+    end
+  end
+
+  for (genvar slice = 0; slice < PoseTopSlice; slice++) begin : gen_commit_slice
+    (* keep *)
+    always_ff @(posedge clk_i or negedge rst_n) begin
+      if (!rst_n) begin
+        commit_copy_q[slice] <= 1'b0;
+      end else begin
+        commit_copy_q[slice] <= commit_setup;
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_n) begin
+      if (!rst_n) begin
+        committed_q[slice*PoseSliceBits+:PoseSliceBits] <=
+            PoseIdentity[slice*PoseSliceBits+:PoseSliceBits];
+      end else if (commit_copy_q[slice]) begin
+        committed_q[slice*PoseSliceBits+:PoseSliceBits] <=
+            pending_pose[slice*PoseSliceBits+:PoseSliceBits];
+      end
     end
   end
 
@@ -397,23 +431,22 @@ module gfbc_reproject_control
 
   assign settings_o   = settings_q;
   assign frame_size_o = size_q;
-  // the pose select drives every coefficient bit, so it comes from copies of the band flop
-  // that the keep attribute holds apart, one for each 45 bits
-  localparam int unsigned PoseBits = $bits(pose_t);
-  localparam int unsigned PoseSelectCopies = 4;
-  localparam int unsigned PoseSliceBits = (PoseBits + PoseSelectCopies - 1) / PoseSelectCopies;
+  // The pose select drives every coefficient bit, so it comes from copies of the band flop, one
+  // for each slice. Each copy has an always_ff of its own with the keep attribute, because
+  // synthesis merges replicated bits of one register.
+  logic [PoseSlices-1:0] pose_band_q;
+  logic [  PoseBits-1:0] committed_bits;
+  logic [  PoseBits-1:0] frame_bits;
+  logic [  PoseBits-1:0] pose_bits;
 
-  logic [PoseSelectCopies-1:0] pose_band_q;
-  logic [PoseBits-1:0] committed_bits;
-  logic [PoseBits-1:0] frame_bits;
-  logic [PoseBits-1:0] pose_bits;
-
-  (* keep *)
-  always_ff @(posedge clk_i or negedge rst_n) begin
-    if (!rst_n) begin
-      pose_band_q <= '0;
-    end else if (frame_start_i) begin
-      pose_band_q <= {PoseSelectCopies{ctrl_q.band}};
+  for (genvar slice = 0; slice < PoseSlices; slice++) begin : gen_pose_select
+    (* keep *)
+    always_ff @(posedge clk_i or negedge rst_n) begin
+      if (!rst_n) begin
+        pose_band_q[slice] <= 1'b0;
+      end else if (frame_start_i) begin
+        pose_band_q[slice] <= ctrl_q.band;
+      end
     end
   end
 
@@ -617,7 +650,11 @@ module gfbc_reproject_control
   // verilog_format: on
   PoseSelectCopiesAgree :
   assert property (@(posedge clk_i) disable iff (!rst_n)
-    pose_band_q == {PoseSelectCopies{settings_q.band}});
+    pose_band_q == {PoseSlices{settings_q.band}});
+
+  CommitCopiesAgree :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+    commit_copy_q == {PoseTopSlice{commit_load_q}});
 
   /* verilator lint_on SYNCASYNCNET */
 `endif
