@@ -203,7 +203,7 @@ module gfbc_reproject_coord
   logic beat_first;
   logic [VertexColWidth-1:0] beat_cell;
   cell_t select_q;
-  offset_t [Channels-1:0][Ppc-1:0] lane_offset_q;
+  offset_t [Channels-1:0][Ppc-1:0][Axes-1:0] lane_offset_q;
   carry_save_t [Channels-1:0][Ppc-1:0][Axes-1:0] position_q;
   logic [Channels-1:0] position_invalid_q;
   source_low_t [Channels-1:0][Ppc-1:0][Axes-1:0] source_low_q;
@@ -461,12 +461,14 @@ module gfbc_reproject_coord
     select_q <= beat_first ? next_cell_q : cell_q;
   end
 
-  // each channel and lane takes its own copy of the pixel offset in the cell
+  // each channel, lane and axis takes its own copy of the pixel offset in the cell
   for (genvar channel = 0; channel < Channels; channel++) begin : gen_offset_channel
     for (genvar lane = 0; lane < Ppc; lane++) begin : gen_offset_lane
-      (* keep *)
-      always_ff @(posedge clk_i) begin
-        lane_offset_q[channel][lane] <= beat_offset | offset_t'(lane);
+      for (genvar axis = 0; axis < Axes; axis++) begin : gen_offset_axis
+        (* keep *)
+        always_ff @(posedge clk_i) begin
+          lane_offset_q[channel][lane][axis] <= beat_offset | offset_t'(lane);
+        end
       end
     end
   end
@@ -497,7 +499,7 @@ module gfbc_reproject_coord
           position_q[channel][lane][axis] <= position_terms(
               select_q.left[channel][axis],
               select_q.diff[channel][axis],
-              lane_offset_q[channel][lane]
+              lane_offset_q[channel][lane][axis]
           );
         end
       end
@@ -711,9 +713,16 @@ module gfbc_reproject_coord
     value_load_q == {(Channels * Axes) {low_valid_q}} &&
       cell_load_q == {(Channels * Axes) {cell_load_q[0][AxisU]}});
 
-  OffsetCopiesAgree :
-  assert property (@(posedge clk_i) disable iff (!rst_n)
-    beat_q[1].valid |-> lane_offset_q == {Channels{lane_offset_q[0]}});
+  for (genvar channel = 0; channel < Channels; channel++) begin : gen_offset_check
+    for (genvar lane = 0; lane < Ppc; lane++) begin : gen_lane
+      for (genvar axis = 0; axis < Axes; axis++) begin : gen_axis
+        OffsetCopiesAgree :
+        assert property (@(posedge clk_i) disable iff (!rst_n)
+          beat_q[1].valid |->
+            lane_offset_q[channel][lane][axis] == (lane_offset_q[0][0][AxisU] | offset_t'(lane)));
+      end
+    end
+  end
   /* verilator lint_on SYNCASYNCNET */
 `endif
 
