@@ -375,6 +375,8 @@ module gfbc_reproject_control
   assign commit_setup = response_load && apb_req_i.pwrite && byte_addr == RegCommit &&
       wdata[CommitBit];
 
+  // kept, or synthesis merges the commit flop into one of its copies
+  (* keep *)
   always_ff @(posedge clk_i or negedge rst_n) begin
     if (!rst_n) begin
       commit_load_q <= 1'b0;
