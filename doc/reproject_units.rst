@@ -221,6 +221,11 @@ Control
 pose, the frame settings taken at ``V``, the vertex table access, STATUS, the
 counters and the interrupt level.
 
+The 180-bit committed pose loads in four slices of 45 bits, the top one under
+the commit flop and each other under a copy of it, and the frame pose select
+has one copy of the band flop per slice, so no enable or select drives more
+than 45 loads.
+
 .. list-table:: ``gfbc_reproject_control`` ports
    :header-rows: 1
 
@@ -613,7 +618,10 @@ longer than about 16 bits.
 
 The column register of ``vertex_column_o`` loads under six copies of the read
 valid and slot, one for each row and channel, because a single pair drove
-every enable and select of the 294-bit register. Starts are at least ``3 C`` clocks apart, so
+every enable and select of the 294-bit register. Each slot is copied again for
+the u and v halves of the vertex. The position is copied once for each
+homogeneous row and the leading denominator bit once for each numerator
+shift, which keeps every select near 50 loads. Starts are at least ``3 C`` clocks apart, so
 the next start may fall in the clock of the last table read of a row, and
 one row is never interleaved with another. The coordinate unit never reads the
 buffer being written, because row ``j + 1`` is written while band ``j - 1``
@@ -630,6 +638,13 @@ beat and the next cell, each as its left column value and the step to the
 column on its right. Per beat it interpolates horizontally, rounds to the
 source format and classifies each lane. With the engine disabled in the frame
 it gives the identity position without reading the row buffers.
+
+The line enable, which selects the identity, is copied once for every channel
+and lane, the row in the band and the column load enables once for every
+channel and axis, and the pixel offset once for every channel, lane and axis,
+so that no copy drives more than 64 loads. Each copy has its own
+``always_ff`` with the ``keep`` attribute, because synthesis merges the
+replicated bits of one register.
 
 Every sum wider than about 18 bits is split so that no carry ripples through
 more than half of it in one clock. A column value is formed in carry-save
