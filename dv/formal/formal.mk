@@ -1,4 +1,5 @@
-# formal proofs of the memory path and the row cache, and their properties in simulation
+# formal proofs of the memory path, the row cache and the reprojection engine, and their
+# properties in simulation
 
 FORMAL_BUILD := $(or $(BUILD),build)/formal
 FORMAL_PROOFS := fifo_order arbiter_request arbiter_write arbiter_drop arbiter_write_bound \
@@ -9,11 +10,19 @@ FORMAL_SOURCES := $(shell cat rtl/common/common.f rtl/arbiter/arbiter.f rtl/deco
 	dv/formal/formal_arbiter_pkg.sv dv/formal/formal_arbiter_env.sv dv/formal/formal_decoder_pkg.sv \
 	$(foreach proof,$(FORMAL_PROOFS),dv/formal/formal_$(proof).sv) dv/formal/tb_formal.sv
 
+# reprojection engine, with its own harness in simulation
+FORMAL_RP_PROOFS := rp_control_commit rp_transform_pose rp_ring_buffer rp_fetch_order \
+	rp_fetch_window rp_fetch_slots
+FORMAL_RP_SOURCES := $(shell cat rtl/reproject/reproject_syn.f) dv/formal/formal_rp_pkg.sv \
+	$(FORMAL_RP_PROOFS:rp_%=dv/formal/formal_rp_%.sv) dv/formal/tb_formal_rp.sv
+FORMAL_ALL_PROOFS := $(FORMAL_PROOFS) $(FORMAL_RP_PROOFS)
+
 # Each task is a make job, so the proofs share the jobserver with the other checks, and the
 # slowest proofs start first.
 FORMAL_FIRST := arbiter_write arbiter_fetch_bound arbiter_drop decoder_cache
-FORMAL_TASKS := $(foreach proof,$(filter $(FORMAL_PROOFS),$(FORMAL_FIRST)) \
-	$(filter-out $(FORMAL_FIRST),$(FORMAL_PROOFS)),$(proof)-prove) $(FORMAL_PROOFS:%=%-cover)
+FORMAL_TASKS := $(foreach proof,$(filter $(FORMAL_ALL_PROOFS),$(FORMAL_FIRST)) \
+	$(filter-out $(FORMAL_FIRST),$(FORMAL_ALL_PROOFS)),$(proof)-prove) \
+	$(FORMAL_ALL_PROOFS:%=%-cover)
 
 .PHONY: formal $(FORMAL_TASKS:%=formal-%)
 
@@ -30,15 +39,22 @@ $(FORMAL_BUILD)/sva/Vtb_formal: $(FORMAL_SOURCES)
 		--Mdir $(@D) -o Vtb_formal $(FORMAL_SOURCES) > $(@D)/build.log 2>&1 || true
 	@$(MAKE) --no-print-directory -C $(@D) -f Vtb_formal.mk >> $(@D)/build.log 2>&1 || true
 
+$(FORMAL_BUILD)/sva_rp/Vtb_formal_rp: $(FORMAL_RP_SOURCES)
+	@rm -rf $(@D) && mkdir -p $(@D)
+	@verilator --cc --exe --main --timing --assert --x-initial unique --x-assign unique \
+		--timescale 1ns/1ps -Wno-fatal -O2 --top-module tb_formal_rp --output-groups $(FORMAL_JOBS) \
+		--Mdir $(@D) -o Vtb_formal_rp $(FORMAL_RP_SOURCES) > $(@D)/build.log 2>&1 || true
+	@$(MAKE) --no-print-directory -C $(@D) -f Vtb_formal_rp.mk >> $(@D)/build.log 2>&1 || true
+
 # Each proof has a prove task and a cover task, and both must pass. The engine and depth of the
 # prove task are read from its .sby file, so a bounded proof reports its depth. A timeout, an
 # unknown result or a missing status counts as a failure.
 formal:
 	@rm -rf $(FORMAL_TASKS:%=$(FORMAL_BUILD)/%) $(FORMAL_TASKS:%=$(FORMAL_BUILD)/%.log)
 	@$(MAKE) --no-print-directory -k $(PARALLEL) $(FORMAL_TASKS:%=formal-%) \
-		$(FORMAL_BUILD)/sva/Vtb_formal
+		$(FORMAL_BUILD)/sva/Vtb_formal $(FORMAL_BUILD)/sva_rp/Vtb_formal_rp
 	@passed=0; failed=0; \
-	for proof in $(FORMAL_PROOFS); do \
+	for proof in $(FORMAL_ALL_PROOFS); do \
 		sby_file=dv/formal/$$proof.sby; \
 		engine=$$(awk '/^\[/ { section = $$0 } section == "[engines]" && sub(/^prove: */, "")' \
 			$$sby_file 2>/dev/null); \
@@ -75,5 +91,16 @@ formal:
 		done; \
 	else failed=$$((failed + 1)); echo "FAIL formal-sva: build failed"; \
 		tail -n 20 $(FORMAL_BUILD)/sva/build.log; fi; \
+	if test -x $(FORMAL_BUILD)/sva_rp/Vtb_formal_rp; then \
+		for seed in $(FORMAL_SVA_SEEDS); do \
+			if $(FORMAL_BUILD)/sva_rp/Vtb_formal_rp +seed=$$seed +verilator+rand+reset+2 \
+				+verilator+seed+$$seed > $(FORMAL_BUILD)/sva_rp/seed$$seed.log 2>&1 \
+				&& grep -q '^PASS formal-sva' $(FORMAL_BUILD)/sva_rp/seed$$seed.log; then \
+				passed=$$((passed + 1)); echo "PASS formal-rp-sva seed $$seed"; \
+			else failed=$$((failed + 1)); echo "FAIL formal-rp-sva seed $$seed"; \
+				grep -E '%Error|^FAIL' $(FORMAL_BUILD)/sva_rp/seed$$seed.log | head -n 5; fi; \
+		done; \
+	else failed=$$((failed + 1)); echo "FAIL formal-rp-sva: build failed"; \
+		tail -n 20 $(FORMAL_BUILD)/sva_rp/build.log; fi; \
 	echo "$$passed passed, $$failed failed"; \
 	test $$failed -eq 0

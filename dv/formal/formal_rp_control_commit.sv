@@ -2,7 +2,7 @@ module formal_rp_control_commit
   import gfbc_reproject_pkg::*;
   import formal_rp_pkg::*;
 #(
-    parameter gfbc_reproject_cfg_t Cfg = FormalRpCfg
+    parameter gfbc_reproject_cfg_t Cfg = FormalRpControlCfg
 ) (
     input logic                    clk_i,
     input logic                    rst_ni,

@@ -11,4 +11,13 @@ package formal_rp_pkg;
       ring_lines: 16
   };
 
+  // the control unit checks its frame size against the legal widths, so it takes the narrowest
+  // legal build
+  localparam gfbc_reproject_cfg_t FormalRpControlCfg = '{
+      pixels_per_clk: 2,
+      max_width: 720,
+      max_height: 32,
+      ring_lines: 16
+  };
+
 endpackage
