@@ -190,7 +190,8 @@ module formal_rp_fetch_slots
   // what the slot logic needs of the window: updates only for a placed group and a read only for
   // a written word, and tap records whose used words and window check match their offsets
   // The record pipeline only delays the window output, so the record check is placed at the apply
-  // stage, which spares the solver one invariant for every stage.
+  // stage, which spares the solver one invariant for every stage. Records without a valid group
+  // are left unchecked because they are not reset.
   logic window_contract;
   logic [Ppc-1:0] record_contract;
 
@@ -212,10 +213,11 @@ module formal_rp_fetch_slots
       end
     end
 
-    assign record_contract[lane] = u_channel.record_q[ApplyStage][lane].words_used == used &&
+    assign record_contract[lane] = !u_channel.flags_q[ApplyStage].valid ||
+        (u_channel.record_q[ApplyStage][lane].words_used == used &&
         (!u_channel.record_q[ApplyStage][lane].in_window ||
          (32'(tap.row_top) + 32'(tap.row_step) < WindowRows &&
-          32'(col_right) < WindowWords * WordPixels));
+          32'(col_right) < WindowWords * WordPixels)));
   end
 
   assign window_contract = &record_contract &&
@@ -241,7 +243,7 @@ module formal_rp_fetch_slots
       for (int bank = 0; bank < RowBanks; bank++) begin
         if (Taps) begin
           assume (head_correct[bank] == '1);
-          assume (slot_correct[bank] == '1);
+          assert (slot_correct[bank] == '1);
         end else if (Bank < 0 || bank == Bank) begin
           assert (head_correct[bank] == '1);
           assert (slot_correct[bank] == '1);

@@ -200,7 +200,7 @@ module tb_formal_rp;
       start.columns <= VertexColWidth'(2 + $urandom % (vertex_columns(Cfg) - 1));
       start.slot <= BandSlotWidth'($urandom % BandSlots);
     end
-    pose <= {$urandom, $urandom, $urandom, $urandom, $urandom, $urandom};
+    pose <= pose_t'({$urandom, $urandom, $urandom, $urandom, $urandom, $urandom});
     watch <= $urandom % 3 == 0;
     transform_entry <= $urandom;
     vertex_read.valid <= 1'($urandom);
