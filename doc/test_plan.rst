@@ -1239,6 +1239,43 @@ FRAME_SIZE are those of the default configuration. The target is defined in
 are not compared with the RTL here, because ``registers`` compares the RTL
 with the model.
 
+Formal proofs
+~~~~~~~~~~~~~
+
+``make formal`` proves six invariants of the engine's units with
+SymbiYosys at a small build (PPC 2, ring of 16 lines, ``max_width`` 64), each
+with the ``abc pdr`` engine, so every pass holds at any depth, and each with
+covers that show its triggers are reached. ``tb_formal_rp`` runs the same
+properties as concurrent assertions in Verilator on seeds 1, 3 and 4.
+``dv/formal/README.rst`` gives the harnesses, assumptions and run times.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - proof
+     - property
+   * - ``rp_control_commit``
+     - a COMMIT copies all nine pending coefficients in one clock, at the edge
+       that ends its access phase, and ``pose_o`` follows the frame or band
+       mode of the output frame
+   * - ``rp_transform_pose``
+     - every vertex of a row is transformed with the coefficients of the
+       row's start clock, also when the next row starts in its last read
+   * - ``rp_ring_buffer``
+     - no write buffer overflows and no word is dropped, whatever the reads,
+       because the forced write takes the bank at 7 words
+   * - ``rp_fetch_order``
+     - each bank issues the granted reads, never to a forced bank, and its
+       words leave each parity queue in issue order
+   * - ``rp_fetch_window``
+     - the slot updates and tap records that the window hands to the slots
+       are consistent
+   * - ``rp_fetch_slots``
+     - a tap marked ready uses only present slot words, a present word holds
+       the ring word its update read, and the window shows the selected slot
+       words
+
 Gaps
 ~~~~
 
@@ -1273,11 +1310,22 @@ Gaps
    * - line offsets of 8191 and more, and RANGE_COUNT at 0xFFFFFFFF
      - a G4 break with one line longer than 8191 clocks. The count needs
        about 10^9 clocks and is not reachable in simulation time
-   * - no formal proof of the schedule (read deadlines, write buffer bound,
-       read after write) and no coverage measurement of the block.
-       ``make formal`` and ``make coverage`` cover the codec only
+   * - no formal proof of ring ownership or of the schedule (read
+       deadlines, the write buffer bound of 5 words within the limits, read
+       after write). The ring's ownership assertions run only in
+       ``tb_reproject``
+     - a proof of the timing unit and the ring together, with the bank
+       budget of the interface specification as an assumption on the reads
+   * - the fetch channel's queue heads at the slot update are assumed in
+       ``rp_fetch_slots`` and checked only in ``tb_formal_rp`` and
+       ``tb_reproject``, because the proof of the whole update pipeline did
+       not converge in 10 minutes
+     - helper invariants that count the issued updates of each parity in the
+       pipeline, for k-induction
+   * - no coverage measurement of the block. ``make coverage`` covers the
+       codec only
      - coverage builds of ``tb_reproject`` with cover points for the meeting
-       requests, and bounded proofs of the ring and fetch
+       requests
    * - the planted faults of ``dv/mutants/reproject.tsv`` have not been run,
        because ``dv/mutants/run.sh`` reads only the codec's table
      - a table argument for ``run.sh`` and a run of the 30 faults
