@@ -1320,8 +1320,8 @@ Gaps
        ``rp_fetch_slots`` and checked only in ``tb_formal_rp`` and
        ``tb_reproject``, because the proof of the whole update pipeline did
        not converge in 10 minutes
-     - helper invariants that count the issued updates of each parity in the
-       pipeline, for k-induction
+     - a proof of the update pipeline that converges, for example one split
+       into a proof per invariant
    * - no coverage measurement of the block. ``make coverage`` covers the
        codec only
      - coverage builds of ``tb_reproject`` with cover points for the meeting

@@ -4,18 +4,18 @@ module formal_rp_control_commit
 #(
     parameter gfbc_reproject_cfg_t Cfg = FormalRpControlCfg
 ) (
-    input logic                    clk_i,
-    input logic                    rst_ni,
-    input gfbc_reproject_apb_req_t apb_req_i,
-    input logic                    in_frame_i,
-    input logic                    frame_start_i,
-    input logic                    line_start_i,
-    input mesh_entry_t             mesh_entry_i,
-    input logic [RangePixelsWidth-1:0] range_pixels_i,
-    input logic [4:0]              events_i
+    input logic                                           clk_i,
+    input logic                                           rst_ni,
+    input gfbc_reproject_apb_req_t                        apb_req_i,
+    input logic                                           in_frame_i,
+    input logic                                           frame_start_i,
+    input logic                                           line_start_i,
+    input mesh_entry_t                                    mesh_entry_i,
+    input logic                    [RangePixelsWidth-1:0] range_pixels_i,
+    input logic                    [                 3:0] events_i
 );
 
-  localparam int unsigned WordShift = 2;
+  localparam int unsigned ByteShift = 2;
 
   gfbc_reproject_apb_rsp_t apb_rsp;
   frame_settings_t settings;
@@ -48,11 +48,11 @@ module formal_rp_control_commit
   );
 
   // registers of the unit
-  logic released;
+  logic  released;
   pose_t pending;
   pose_t committed;
   pose_t frame_pose;
-  logic ctrl_band;
+  logic  ctrl_band;
 
   assign released   = u_control.rst_n;
   assign committed  = u_control.committed_q;
@@ -80,13 +80,13 @@ module formal_rp_control_commit
   assign apb_setup = apb_req_i.psel && !apb_req_i.penable;
   assign apb_done = apb_req_i.psel && apb_req_i.penable && apb_rsp.pready;
   assign commit_done = apb_done && apb_req_i.pwrite && apb_req_i.pwdata[CommitBit] &&
-      apb_req_i.paddr[ApbAddrWidth-1:WordShift] == RegCommit[ApbAddrWidth-1:WordShift];
+      apb_req_i.paddr[ApbAddrWidth-1:ByteShift] == RegCommit[ApbAddrWidth-1:ByteShift];
 
   // previous clock
-  logic released_q;
-  logic commit_done_q;
-  logic frame_start_q;
-  logic band_q;
+  logic  released_q;
+  logic  commit_done_q;
+  logic  frame_start_q;
+  logic  band_q;
   pose_t pending_q;
   pose_t committed_q;
   pose_t frame_pose_q;
@@ -106,7 +106,7 @@ module formal_rp_control_commit
     else if (frame_start_i) band_q <= ctrl_band;
   end
 
-  logic checked;
+  logic  checked;
   pose_t committed_expected;
   pose_t frame_pose_expected;
 
@@ -163,6 +163,7 @@ module formal_rp_control_commit
 
 `else
 
+  // verilog_format: off
   // commit and frame pose
   assert property (@(posedge clk_i) disable iff (!released)
     commit_done |=> !released || committed == $past(pending));
@@ -182,6 +183,7 @@ module formal_rp_control_commit
     frame_start_i && !band_q ##1 released && frame_pose != $past(frame_pose));
   cover property (@(posedge clk_i) disable iff (!released)
     commit_done && band_q ##1 released && pose != $past(pose));
+  // verilog_format: on
 
 `endif
 

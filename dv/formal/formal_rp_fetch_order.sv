@@ -3,13 +3,13 @@ module formal_rp_fetch_order
 #(
     parameter int unsigned Requests = 20
 ) (
-    input logic                            clk_i,
-    input logic                            rst_ni,
-    input logic       [      Requests-1:0] request_i,
-    input bank_addr_t [      Requests-1:0] addr_i,
-    input logic       [      Requests-1:0] parity_i,
-    input logic                            forced_i,
-    input logic       [WindowWords-1:0]    pop_i
+    input logic                         clk_i,
+    input logic                         rst_ni,
+    input logic       [   Requests-1:0] request_i,
+    input bank_addr_t [   Requests-1:0] addr_i,
+    input logic       [   Requests-1:0] parity_i,
+    input logic                         forced_i,
+    input logic       [WindowWords-1:0] pop_i
 );
 
   localparam int unsigned Parities = WindowWords;
@@ -60,11 +60,11 @@ module formal_rp_fetch_order
   end
 
   always_comb begin
-    granted_addr = '0;
+    granted_addr   = '0;
     granted_parity = 1'b0;
     for (int index = 0; index < Requests; index++) begin
       if (grant[index]) begin
-        granted_addr = granted_addr | addr_q[index];
+        granted_addr   = granted_addr | addr_q[index];
         granted_parity = granted_parity | parity_q[index];
       end
     end
@@ -116,7 +116,7 @@ module formal_rp_fetch_order
       read.addr == granted_addr));
 
   for (genvar parity = 0; parity < Parities; parity++) begin : gen_parity
-    assign word_ready[parity] = !u_bank.empty[parity] || u_bank.push[parity];
+    assign word_ready[parity]   = !u_bank.empty[parity] || u_bank.push[parity];
     assign pop_in_order[parity] = !pop_i[parity] || head_tag[parity] == expected_tag[parity];
   end
 

@@ -8,7 +8,7 @@ module formal_rp_fetch_slots
     input logic                                  rst_ni,
     input coord_group_t                          group_i,
     input coord_lane_t  [Cfg.pixels_per_clk-1:0] lanes_i,
-    input logic         [RowBanks-1:0]           forced_i
+    input logic         [          RowBanks-1:0] forced_i
 );
 
   localparam int unsigned Ppc = Cfg.pixels_per_clk;
@@ -71,19 +71,25 @@ module formal_rp_fetch_slots
     else for (int bank = 0; bank < RowBanks; bank++) data_valid_q[bank] <= read[bank].valid;
   end
 
-  always_ff @(posedge clk_i) begin
+  logic [RowBanks-1:0] read_mark;
+
+  always_comb begin
     for (int bank = 0; bank < RowBanks; bank++) begin
-      data_mark_q[bank] <= tag_t'{
+      tag_t read_tag;
+      read_tag = '{
           pos: {read[bank].addr[WordBits+:SlotWidth], bank_t'(bank)},
           word: read[bank].addr[WordBits-1:0]
-      } == watched_q;
+      };
+      read_mark[bank] = read_tag == watched_q;
     end
   end
+
+  always_ff @(posedge clk_i) data_mark_q <= read_mark;
 
   always_comb begin
     data = '0;
     for (int bank = 0; bank < RowBanks; bank++) begin
-      data[bank].valid = data_valid_q[bank];
+      data[bank].valid   = data_valid_q[bank];
       data[bank].data[0] = data_mark_q[bank];
     end
   end
@@ -167,6 +173,7 @@ module formal_rp_fetch_slots
       for (genvar word = 0; word < WindowWords; word++) begin : gen_word
         bank_t bank;
         logic  parity;
+        logic  window_mark;
 
         assign bank = window_top_q + bank_t'(row);
         assign parity = window_odd_q ^ 1'(word);
@@ -174,8 +181,9 @@ module formal_rp_fetch_slots
             (taps[lane].row_top == WindowRowWidth'(row) || row_bottom == WindowRowWidth'(row)) &&
             (taps[lane].col_left[WordShift] == 1'(word) || col_right[WordShift] == 1'(word));
         assign word_present[row][word] = !used[row][word] || present[bank][parity];
+        assign window_mark = mark_of(window[row][word]);
         assign word_correct[row][word] = !used[row][word] ||
-            mark_of(window[row][word]) == slot_mark_q[bank][parity];
+            window_mark == slot_mark_q[bank][parity];
       end
     end
 

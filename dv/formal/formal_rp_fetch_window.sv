@@ -71,10 +71,10 @@ module formal_rp_fetch_window
         (WindowColWidth + 1)'(taps[lane].col_step);
 
     for (genvar row = 0; row < WindowRows; row++) begin : gen_row
-      for (genvar word = 0; word < WindowWords; word++) begin : gen_word
-        assign used[row][word] =
+      for (genvar column_word = 0; column_word < WindowWords; column_word++) begin : gen_word
+        assign used[row][column_word] =
             (taps[lane].row_top == WindowRowWidth'(row) || row_bottom == WindowRowWidth'(row)) &&
-            (taps[lane].col_left[WordShift] == 1'(word) || col_right[WordShift] == 1'(word));
+            (taps[lane].col_left[WordShift] == 1'(column_word) || col_right[WordShift] == 1'(column_word));
       end
     end
 

@@ -4,12 +4,12 @@ module formal_rp_ring_buffer
 #(
     parameter gfbc_reproject_cfg_t Cfg = FormalRpCfg
 ) (
-    input logic                                          clk_i,
-    input logic                                          rst_ni,
-    input in_beat_t                                      in_beat_i,
-    input pixel_t     [Cfg.pixels_per_clk-1:0]           in_pixel_i,
-    input line_info_t                                    line_i,
-    input ring_read_t [Channels-1:0][RowBanks-1:0]       read_i
+    input logic                                              clk_i,
+    input logic                                              rst_ni,
+    input in_beat_t                                          in_beat_i,
+    input pixel_t     [Cfg.pixels_per_clk-1:0]               in_pixel_i,
+    input line_info_t                                        line_i,
+    input ring_read_t [          Channels-1:0][RowBanks-1:0] read_i
 );
 
   localparam int unsigned CountWidth = $clog2(WriteBufferDepth + 1);
@@ -78,10 +78,10 @@ module formal_rp_ring_buffer
           (ram_request && ram_addr == AddrWidth'(read_i[channel][bank].addr));
     end
 
-    assign pop_written[channel] = &written;
+    assign pop_written[channel]  = &written;
     assign reads_served[channel] = &served;
-    assign count_legal[channel] = count <= CountWidth'(WriteForcedCount);
-    assign forced_due[channel] = count >= CountWidth'(WriteForcedCount);
+    assign count_legal[channel]  = count <= CountWidth'(WriteForcedCount);
+    assign forced_due[channel]   = count >= CountWidth'(WriteForcedCount);
     assign forced_taken[channel] = !forced_due[channel] || pop[channel];
   end
 
@@ -125,8 +125,7 @@ module formal_rp_ring_buffer
   for (genvar channel = 0; channel < Channels; channel++) begin : gen_checks
     assert property (@(posedge clk_i) disable iff (!released) push |-> !full[channel]);
     assert property (@(posedge clk_i) disable iff (!released) count_legal[channel]);
-    assert property (@(posedge clk_i) disable iff (!released)
-      forced_due[channel] |-> pop[channel]);
+    assert property (@(posedge clk_i) disable iff (!released) forced_due[channel] |-> pop[channel]);
     assert property (@(posedge clk_i) disable iff (!released) pop_written[channel]);
     assert property (@(posedge clk_i) disable iff (!released) reads_served[channel]);
   end

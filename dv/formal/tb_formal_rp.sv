@@ -32,7 +32,7 @@ module tb_formal_rp;
   logic line_start = 1'b0;
   mesh_entry_t mesh_entry = '0;
   logic [RangePixelsWidth-1:0] range_pixels = '0;
-  logic [4:0] events = '0;
+  logic [3:0] events = '0;
 
   formal_rp_control_commit u_control_commit (
       .clk_i         (clk),
@@ -152,25 +152,25 @@ module tb_formal_rp;
   bit heavy_reads = 0;
 
   always @(posedge clk) begin
-    episode_clock <= episode_clock == EpisodeClocks ? 0 : episode_clock + 1;
+    episode_clock   <= episode_clock == EpisodeClocks ? 0 : episode_clock + 1;
     episode_reset_n <= !(episode_clock == EpisodeClocks);
     if (episode_clock == EpisodeClocks) heavy_reads <= !heavy_reads;
   end
 
   // apb master, addresses among the pose, COMMIT and CTRL
   function automatic gfbc_reproject_apb_req_t apb_setup();
-    gfbc_reproject_apb_req_t request;
+    gfbc_reproject_apb_req_t setup_phase;
     int unsigned pick;
-    request = '0;
-    request.psel = 1'b1;
-    request.pwrite = $urandom % 8 != 0;
-    request.pwdata = $urandom;
+    setup_phase = '0;
+    setup_phase.psel = 1'b1;
+    setup_phase.pwrite = $urandom % 8 != 0;
+    setup_phase.pwdata = $urandom;
     pick = $urandom % 16;
-    if (pick < 9) request.paddr = RegPose0 + 12'(4 * pick);
-    else if (pick < 13) request.paddr = RegCommit;
-    else if (pick < 15) request.paddr = RegCtrl;
-    else request.paddr = RegStatus;
-    return request;
+    if (pick < 9) setup_phase.paddr = RegPose0 + 12'(4 * pick);
+    else if (pick < 13) setup_phase.paddr = RegCommit;
+    else if (pick < 15) setup_phase.paddr = RegCtrl;
+    else setup_phase.paddr = RegStatus;
+    return setup_phase;
   endfunction
 
   always @(posedge clk) begin
@@ -188,7 +188,7 @@ module tb_formal_rp;
     line_start <= $urandom % 8 == 0;
     mesh_entry <= $urandom;
     range_pixels <= RangePixelsWidth'($urandom % 3);
-    events <= 5'($urandom % 64);
+    events <= 4'($urandom);
   end
 
   // transform starts after the last table read of the row before
