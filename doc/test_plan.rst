@@ -1273,8 +1273,8 @@ properties as concurrent assertions in Verilator on seeds 1, 3 and 4.
        are consistent
    * - ``rp_fetch_slots``
      - a tap marked ready uses only present slot words, a present word holds
-       the ring word its update read, and the window shows the selected slot
-       words
+       the ring word of the last update that wrote it, and the window shows
+       the selected slot words
 
 Gaps
 ~~~~

@@ -119,15 +119,26 @@ module formal_rp_fetch_slots
     end
   end
 
-  // whether each slot word was last loaded with the watched word
+  // whether the last update that wrote each slot word was for the watched word, read or not
+  logic [RowBanks-1:0][WindowWords-1:0] write;
   logic [RowBanks-1:0][WindowWords-1:0] slot_mark_q;
   bank_t window_top_q;
   logic window_odd_q;
 
+  always_comb begin
+    for (int bank = 0; bank < RowBanks; bank++) begin
+      for (int parity = 0; parity < WindowWords; parity++) begin
+        write[bank][parity] = u_channel.flags_q[ApplyStage].write[bank][apply_odd^1'(parity)];
+      end
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     for (int bank = 0; bank < RowBanks; bank++) begin
       for (int parity = 0; parity < WindowWords; parity++) begin
-        if (pop[bank][parity]) slot_mark_q[bank][parity] <= update_tag[bank][parity] == watched_q;
+        if (write[bank][parity] || pop[bank][parity]) begin
+          slot_mark_q[bank][parity] <= update_tag[bank][parity] == watched_q;
+        end
       end
     end
     window_top_q <= u_channel.index_q[ApplyStage].top_bank;
