@@ -1673,14 +1673,9 @@ Gaps
        not converge in 10 minutes
      - a proof of the update pipeline that converges, for example one split
        into a proof per invariant
-   * - no coverage measurement of the block. ``make coverage`` covers the
-       codec only
-     - coverage builds of ``tb_reproject`` with cover points for the meeting
-       requests
-   * - the planted faults of ``dv/mutants/reproject.tsv`` have not been run,
-       because ``dv/mutants/run.sh`` reads only the codec's table
-     - a table argument for ``run.sh`` and a run of the 30 faults
-   * - every run is a two-state Verilator simulation, and there is no
-       gate-level run of the block, so X propagation from flops without reset
-       is not seen
-     - a four-state RTL run of a few cases and a gate-level case
+   * - every case runs in two-state Verilator, and only one case
+       (``gls_commit_reset``) runs four-state, on the synthesized netlist in
+       ``make gls SYN_TOP=gfbc_reproject``, so X propagation from flops
+       without reset is seen in that case alone, and the forced-write
+       monitor does not run at gate level
+     - more gate-level cases, or a four-state RTL simulator
