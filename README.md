@@ -64,8 +64,8 @@ The default build is the one shipped. The testbench runs eight builds.
 ## Running the checks
 
 The checks need Verilator 5.052, slang 11.0.0, Yosys 0.69 with yosys-abc,
-SymbiYosys 0.68 with Yices 2.7.0, verible-verilog-format (development line of
-2026-06-09), GNU Make 4.4, gcc and g++ 12.4, and Python 3.11 with NumPy 2.4.
+SymbiYosys 0.68 with Yices 2.7.0, verible-verilog-syntax and
+verible-verilog-format (development line of 2026-06-09), GNU Make 4.4, gcc and g++ 12.4, and Python 3.11 with NumPy 2.4.
 `make python` creates `build/venv` and installs NumPy and SciPy there (SciPy
 1.17.1 when the figures below were taken). `make gls` also needs Icarus
 Verilog 13.0, and `make synth`, `make place` and `make pnr` need OpenROAD
@@ -88,24 +88,25 @@ the parts, where a target that fails without a tally counts as one failure.
 | target | what it does |
 |---|---|
 | `make check` | the six targets of CI side by side, with the closing tally |
-| `make lint` | Verible's format check on every RTL file, then Verilator `-Wall` and slang `-Wextra` on `gfbc_top` and `gfbc_reproject` at their default builds |
+| `make lint` | Verible's parser and format check on every RTL file, then Verilator `-Wall` and slang `-Wextra` on `gfbc_top` and `gfbc_reproject` at their default builds |
 | `make elab` | Yosys reads each top and fails on a latch, a loop, an undriven or multiply driven net |
 | `make test` | for the codec the model's self-test, the palette, arbiter and decoder testbenches, every top-level case in `dv/tests/cases` on eight builds, the register header check and the quality measurements; for the reprojection engine the model's self-test, every case in `dv/tests/cases/reproject` on four builds, the ring and fetch testbench and the register header check; all from random initial state with assertions on |
-| `make formal` | SymbiYosys proofs of the write FIFO, the arbiter's ordering, drop rule and progress bounds and the decoder's row cache ownership, and the same properties as SVA in Verilator |
+| `make formal` | SymbiYosys proofs of the codec (write FIFO, the arbiter's ordering, drop rule and progress bounds, the decoder's row cache ownership) and of the reprojection engine (pose commit, coefficients of a vertex row, ring write buffers, fetch read order, window and slot presence), and the same properties as SVA in Verilator |
 | `make mutants-ci` | the planted faults of `dv/mutants/mutants.tsv` (codec) and `dv/mutants/reproject.tsv` (reprojection engine) that run in CI, each against its test |
 | `make case-<name>`, `make case-rp-<name>` | one top-level case of the codec or of the reprojection engine |
-| `make coverage` | line, branch and cover-point coverage of the top-level cases |
+| `make coverage` | line, branch and cover-point coverage of the top-level cases, reported for each block on its own lines |
 | `make selftest` | the model's self-test alone |
 | `make quality` | mean PSNR and palette error over the generated image set |
 | `make synth` | Yosys synthesis of the default build onto IHP SG13G2 and unplaced timing at the slow corner, `SYN_TOP=gfbc_reproject` for the reprojection engine (not run in CI) |
 | `make place` | placement of the `make synth` netlist and its timing at the slow corner (not run in CI) |
-| `make gls` | the `make synth` netlist in Icarus from an unknown state, through two small frames with ready low one clock in eight and a reset in traffic (not run in CI) |
+| `make gls` | the `make synth` netlist in Icarus from an unknown state, through two small frames with ready low one clock in eight and a reset in traffic; `SYN_TOP=gfbc_reproject` runs the engine's netlist through two frames with a vertex table, a pose COMMIT and a reset in mid-frame (not run in CI) |
 | `make pnr` | each unit placed and routed alone, checked at the slow and fast corners (not run in CI) |
 
 The top-level cases run once for both `test` and `coverage`. Their
 testbenches are built with Verilator's line, branch and cover-point counters,
 and a passed case leaves its coverage file beside its verdict in
-`build/cases/<name>`. `make coverage` merges these files. It runs again only
+`build/cases/<name>` (`build/reproject/cases/<name>` for the engine).
+`make coverage` merges these files for each block. It runs again only
 the cases whose verdict is missing or older than the case, the model or the
 binary, and a passed case whose coverage file is missing, so it also works
 without a `make test` before it. A case that failed is not counted and fails
