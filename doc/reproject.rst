@@ -909,7 +909,11 @@ reset, but it must enable the engine again.
        completes without wait states, except for the one wait state of a
        MESH_DATA read. A transfer whose setup phase was in reset completes
        one clock after its first access phase outside reset, and a MESH_DATA
-       read two clocks after it.
+       read two clocks after it. A transfer set up before the clock in which
+       ``rst_ni`` falls and not completed before it is abandoned by the reset
+       and completed as one whose setup phase was in reset. It is decided on
+       the register values after reset, so a MESH_DATA access is accepted and
+       uses entry 0.
    * - interrupt
      - low from the clock in which ``rst_ni`` falls
      - follows STATUS and IRQ_EN

@@ -653,15 +653,6 @@ class Generator:
                 raise CaseError("two transfers meet at clock %d (PADDR %03x); move one" %
                                 (setup, addr))
             previous = complete
-        # The specification fixes the outcome of a vertex table access that meets a reset only
-        # when its setup phase is in reset, where the registers it depends on hold their reset
-        # values.
-        for fall, rise in self.resets:
-            for (setup, write, addr, _), complete in zip(self.bus.transfers, self.bus.completes):
-                if addr & 0xFFC == 0x48 and setup < fall <= complete:
-                    raise CaseError("the vertex table %s set up in clock %d is still open when "
-                                    "reset falls in clock %d, where its outcome is not specified"
-                                    % ("write" if write else "read", setup, fall))
 
 
 def check_timing(k, spec, frame):

@@ -281,6 +281,23 @@ def test_registers():
     check("register write errors", writes == [0, 0, 1, 0, 1], str(writes))
 
 
+def test_reset_transfers():
+    """Vertex table accesses set up before the fall of reset use the values after it."""
+    build = model.BUILDS["ppc4_r32_w1920"]
+    transfers = [(2, 1, 0x048, 0x1234), (4, 1, 0x044, 7), (18, 0, 0x048, 0), (28, 0, 0x044, 0),
+                 (30, 1, 0x044, 5), (39, 1, 0x048, 0x55AA), (48, 0, 0x044, 0), (50, 1, 0x044, 0),
+                 (52, 0, 0x048, 0)]
+    stimulus = model.Stimulus(build, 64, [], np.zeros((0, 4), dtype=np.int64),
+                              [(20, 24), (40, 44)], transfers)
+    result = model.Model(stimulus).run()
+    got = [(t.complete, t.slverr, t.rdata) for t in result.transfers if not t.write]
+    expected = [(27, 0, 0x1234), (29, 0, 1), (49, 0, 1), (54, 0, 0x55AA)]
+    check("vertex table access across the fall of reset", got == expected,
+          str([(c, e, "%x" % v) for c, e, v in got]))
+    writes = [(t.complete, t.slverr) for t in result.transfers if t.write]
+    check("vertex table write across the fall of reset", writes[3] == (46, 0), str(writes))
+
+
 def test_cases():
     worst = 0.0
     count = 0
@@ -365,9 +382,6 @@ def refusal_cases():
         ("overlapping resets", variant(resets=[{"fall": 400, "clocks": 5},
                                                {"fall": 403, "clocks": 5}])),
         ("reset after the input", variant(resets=[{"fall": 10 ** 6}])),
-        ("vertex table read across the fall of reset", variant(
-            resets=[{"fall": 400, "clocks": 4}],
-            accesses=[{"at": 399, "read": "MESH_DATA", "exact": True}])),
         ("meets_reset without a reset", access(at=300, read="MESH_DATA", meets_reset=0)),
         ("meets_reset outside the reset", variant(
             resets=[{"fall": 400, "clocks": 4}],
@@ -415,6 +429,7 @@ def main():
     test_scalar()
     test_replay()
     test_registers()
+    test_reset_transfers()
     test_cases()
     test_refusals()
     print("%d passed, %d failed" % (results["passed"], results["failed"]))
