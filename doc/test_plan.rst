@@ -1147,6 +1147,13 @@ none.
        completing in ``RISE + 3`` from entry 0, with MESH_ADDR and the next
        entry read after it
      - ``case-rp-mesh_read_reset``
+   * - ``mesh_access_reset``
+     -
+     - a MESH_DATA read and a MESH_DATA write each set up one and two clocks
+       before the fall of ``rst_ni``, and a STATUS and an ID read set up one
+       clock before it, each checked at its completion clock. MESH_ADDR and
+       the entry are read back after each vertex table access
+     - ``case-rp-mesh_access_reset``
    * - ``line_clocks_min``
      -
      - blank lines of 64 clocks (``LineClocksMin``) in the front porch, the
@@ -1269,9 +1276,8 @@ reset (``meets_reset``), and it is refused when the model measures otherwise.
 The model self-test runs one case of each kind that the testbench cannot run
 (unknown or malformed fields, a rule broken that the case does not name, DE
 outside its line, anchors outside the stream, accesses that meet on the bus,
-overlapping resets, a vertex table access open at the fall of reset, wrong
-expectations) and requires that the generator refuses each with one line and
-exit code 2.
+overlapping resets, wrong expectations) and requires that the generator
+refuses each with one line and exit code 2.
 
 Cover points
 ~~~~~~~~~~~~
@@ -1561,10 +1567,11 @@ Model self-test and coordinate accuracy
 ``python3 dv/reproject/model/rp_selftest.py`` runs first in ``make
 test-reproject``. It checks the model against hand-computed values (identity
 and translations, the seed table, blend rounding, the group window, the replay
-of 539- and 540-clock lines, register reads and the transform start clocks)
-and measures the accuracy of the fixed-point arithmetic. It then requires the
-generator to refuse the 37 cases described under Test cases. The last run gave
-126 checks passed and the figures below.
+of 539- and 540-clock lines, register reads, vertex table accesses that meet
+a reset and the transform start clocks) and measures the accuracy of the
+fixed-point arithmetic. It then requires the generator to refuse the 36 cases
+described under Test cases. The last run gave 129 checks passed and the
+figures below.
 
 .. list-table::
    :header-rows: 1
@@ -1578,8 +1585,8 @@ generator to refuse the 37 cases described under Test cases. The last run gave
    * - reciprocal of the denominator, relative, 400,004 denominators
      - 5.73e-8
      - 1.1e-7
-   * - source coordinate against the double-precision reference, 130
-       enabled frames of 50 cases
+   * - source coordinate against the double-precision reference, 138
+       enabled frames of 55 cases
      - 0.0184 pixel
      - 1/16 pixel
 
@@ -1652,12 +1659,6 @@ Gaps
      - a timing field for the length of the VSYNC lines, with the front porch
        of the frame before longer than LD lines so that no active line is
        replayed in a short line
-   * - a vertex table access whose setup phase is before the fall of
-       ``rst_ni`` and whose access phase meets the reset is refused by the
-       generator, because the specification fixes its completion clock but
-       not whether it uses MESH_ADDR and the enables of its setup phase or
-       their reset values
-     - a rule in the specification (APB in reset), then a case
    * - line offsets of 8191 and more, and RANGE_COUNT at 0xFFFFFFFF
      - a G4 break with one line longer than 8191 clocks. The count needs
        about 10^9 clocks and is not reachable in simulation time
