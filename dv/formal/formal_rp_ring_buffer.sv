@@ -9,11 +9,18 @@ module formal_rp_ring_buffer
     input in_beat_t                                          in_beat_i,
     input pixel_t     [Cfg.pixels_per_clk-1:0]               in_pixel_i,
     input line_info_t                                        line_i,
-    input ring_read_t [          Channels-1:0][RowBanks-1:0] read_i
+    input ring_read_t [          Channels-1:0][RowBanks-1:0] read_i,
+    input logic                                              watch_i
 );
 
   localparam int unsigned CountWidth = $clog2(WriteBufferDepth + 1);
   localparam int unsigned AddrWidth = $clog2(bank_depth(Cfg));
+  localparam int unsigned PosWidth = ring_pos_width(Cfg);
+  localparam int unsigned PlaceWidth = $clog2(WordPixels / Cfg.pixels_per_clk);
+  localparam int unsigned WordBits = word_index_width(Cfg);
+
+  typedef logic [BankSelWidth-1:0] bank_t;
+  typedef logic [AddrWidth-1:0] addr_t;
 
   ring_data_t [Channels-1:0][RowBanks-1:0] data;
   logic [Channels-1:0][RowBanks-1:0] forced;
@@ -37,6 +44,15 @@ module formal_rp_ring_buffer
   assign released = u_ring.rst_n;
   assign push = u_ring.word_done;
 
+  // bank and address of a pushed word, from its beat
+  bank_t push_bank;
+  addr_t push_addr;
+
+  assign push_bank = in_beat_i.ring_pos[BankSelWidth-1:0];
+  assign push_addr = addr_t'({
+    in_beat_i.ring_pos[PosWidth-1:BankSelWidth], in_beat_i.beat[PlaceWidth+:WordBits]
+  });
+
   // buffer and bank ports of each channel
   logic [Channels-1:0] full;
   logic [Channels-1:0] pop;
@@ -45,17 +61,56 @@ module formal_rp_ring_buffer
   logic [Channels-1:0] pop_written;
   logic [Channels-1:0] reads_served;
   logic [Channels-1:0] forced_taken;
+  logic [Channels-1:0] head_target;
+  logic [Channels-1:0] followed_due;
 
   for (genvar channel = 0; channel < Channels; channel++) begin : gen_channel
-    ring_write_t head;
+    bank_t head_bank;
+    addr_t head_addr;
+    word_t head_data;
     logic [CountWidth-1:0] count;
     logic [RowBanks-1:0] written;
     logic [RowBanks-1:0] served;
 
-    assign head = u_ring.head[channel];
+    assign head_bank = u_ring.head[channel].bank;
+    assign head_addr = u_ring.head[channel].addr;
+    assign head_data = u_ring.head_data[channel];
     assign count = u_ring.count[channel];
     assign full[channel] = u_ring.full[channel];
     assign pop[channel] = u_ring.pop[channel];
+
+    // The channels share one array of targets, so one pushed word is followed in each channel
+    // until it leaves, and its pop must take the bank and address it was pushed with.
+    logic followed_q;
+    logic [CountWidth-1:0] ahead_q;
+    bank_t followed_bank_q;
+    addr_t followed_addr_q;
+
+    always_ff @(posedge clk_i or negedge released) begin
+      if (!released) begin
+        followed_q <= 1'b0;
+        ahead_q <= '0;
+      end else if (!followed_q) begin
+        if (push && watch_i) begin
+          followed_q <= 1'b1;
+          ahead_q <= count - CountWidth'(pop[channel]);
+        end
+      end else if (pop[channel]) begin
+        if (ahead_q == '0) followed_q <= 1'b0;
+        else ahead_q <= ahead_q - 1'b1;
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (!followed_q && push && watch_i) begin
+        followed_bank_q <= push_bank;
+        followed_addr_q <= push_addr;
+      end
+    end
+
+    assign followed_due[channel] = followed_q && ahead_q == '0 && pop[channel];
+    assign head_target[channel] = !followed_due[channel] ||
+        (head_bank == followed_bank_q && head_addr == followed_addr_q);
 
     for (genvar bank = 0; bank < RowBanks; bank++) begin : gen_bank
       logic ram_request;
@@ -70,8 +125,8 @@ module formal_rp_ring_buffer
 
       // the head leaves exactly when its bank is written with it
       assign written[bank] = (ram_request && ram_write) == (pop[channel] &&
-          head.bank == BankSelWidth'(bank)) && (!(ram_request && ram_write) ||
-          (ram_addr == AddrWidth'(head.addr) && ram_data == head.data));
+          head_bank == bank_t'(bank)) && (!(ram_request && ram_write) ||
+          (ram_addr == head_addr && ram_data == head_data));
 
       // a read not displaced by a write is served at its address
       assign served[bank] = !read_i[channel][bank].valid || ram_write ||
@@ -107,6 +162,7 @@ module formal_rp_ring_buffer
         assert (forced_taken[channel]);
         assert (pop_written[channel]);
         assert (reads_served[channel]);
+        assert (head_target[channel]);
       end
     end
   end
@@ -116,6 +172,7 @@ module formal_rp_ring_buffer
     if (started_q && released) begin
       cover (forced_due[0] && push && read_i[0][u_ring.head[0].bank].valid);
       cover (forced_due[2] && !u_ring.empty[1] && u_ring.count[1] < 2);
+      cover (followed_due[1] && gen_channel[1].followed_addr_q != '0 && u_ring.count[1] > 2);
     end
   end
 
@@ -128,11 +185,15 @@ module formal_rp_ring_buffer
     assert property (@(posedge clk_i) disable iff (!released) forced_due[channel] |-> pop[channel]);
     assert property (@(posedge clk_i) disable iff (!released) pop_written[channel]);
     assert property (@(posedge clk_i) disable iff (!released) reads_served[channel]);
+    assert property (@(posedge clk_i) disable iff (!released)
+      followed_due[channel] |-> head_target[channel]);
   end
 
   // triggers
   cover property (@(posedge clk_i) disable iff (!released)
     forced_due[0] && push && read_i[0][u_ring.head[0].bank].valid);
+  cover property (@(posedge clk_i) disable iff (!released)
+    followed_due[1] && u_ring.count[1] > 2);
 
 `endif
 
