@@ -7,21 +7,17 @@ module formal_rp_fetch_order
     input logic                         rst_ni,
     input logic       [   Requests-1:0] request_i,
     input bank_addr_t [   Requests-1:0] addr_i,
-    input logic       [   Requests-1:0] parity_i,
     input logic                         forced_i,
-    input logic       [WindowWords-1:0] pop_i
+    input logic       [WindowWords-1:0] pop_next_i,
+    input logic                         low_parity_next_i
 );
 
   localparam int unsigned Parities = WindowWords;
   localparam int unsigned SequenceWidth = 3;
+  localparam int unsigned CountWidth = $clog2(ReadQueueDepth + 1) + 1;
 
   typedef logic [SequenceWidth-1:0] sequence_t;
-
-  // tag of a read in the data the ring returns for it
-  typedef struct packed {
-    logic parity;
-    sequence_t number;
-  } tag_t;
+  typedef logic [CountWidth-1:0] count_t;
 
   logic [Requests-1:0] grant;
   logic issue;
@@ -29,54 +25,62 @@ module formal_rp_fetch_order
   ring_data_t data;
   word_t [Parities-1:0] head;
 
+  // pops as the channel announces them a clock ahead, with the parity of the low word
+  logic [Parities-1:0] pop_q;
+  logic low_parity_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pop_q <= '0;
+      low_parity_q <= 1'b0;
+    end else begin
+      pop_q <= pop_next_i;
+      low_parity_q <= low_parity_next_i;
+    end
+  end
+
   gfbc_reproject_fetch_bank #(
       .Requests(Requests)
   ) u_bank (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .request_i(request_i),
-      .addr_i   (addr_i),
-      .parity_i (parity_i),
-      .grant_o  (grant),
-      .issue_o  (issue),
-      .read_o   (read),
-      .data_i   (data),
-      .forced_i (forced_i),
-      .pop_i    (pop_i),
-      .head_o   (head)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .request_i        (request_i),
+      .addr_i           (addr_i),
+      .grant_o          (grant),
+      .issue_o          (issue),
+      .read_o           (read),
+      .data_i           (data),
+      .forced_i         (forced_i),
+      .pop_i            (pop_q),
+      .pop_next_i       (pop_next_i),
+      .low_parity_next_i(low_parity_next_i),
+      .head_o           (head)
   );
 
   // requests of the clock before, which the grant of this clock indexes
   logic [Requests-1:0] request_q;
   bank_addr_t [Requests-1:0] addr_q;
-  logic [Requests-1:0] parity_q;
   bank_addr_t granted_addr;
-  logic granted_parity;
 
   always_ff @(posedge clk_i) begin
     request_q <= request_i;
     addr_q <= addr_i;
-    parity_q <= parity_i;
   end
 
   always_comb begin
-    granted_addr   = '0;
-    granted_parity = 1'b0;
+    granted_addr = '0;
     for (int index = 0; index < Requests; index++) begin
-      if (grant[index]) begin
-        granted_addr   = granted_addr | addr_q[index];
-        granted_parity = granted_parity | parity_q[index];
-      end
+      if (grant[index]) granted_addr = granted_addr | addr_q[index];
     end
   end
 
-  // each read is numbered in issue order within its parity, and the ring returns the number
-  sequence_t [Parities-1:0] issued_q;
-  sequence_t [Parities-1:0] popped_q;
+  // each read is numbered in issue order, and the ring returns the number
+  sequence_t issued_q;
+  sequence_t popped_q;
   logic ring_valid_q;
-  tag_t ring_tag_q;
-  tag_t [Parities-1:0] head_tag;
-  tag_t [Parities-1:0] expected_tag;
+  sequence_t ring_number_q;
+  sequence_t [Parities-1:0] head_number;
+  sequence_t [Parities-1:0] expected_number;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -85,30 +89,34 @@ module formal_rp_fetch_order
       ring_valid_q <= 1'b0;
     end else begin
       ring_valid_q <= issue;
-      if (issue) issued_q[granted_parity] <= issued_q[granted_parity] + 1'b1;
-      for (int parity = 0; parity < Parities; parity++) begin
-        if (pop_i[parity]) popped_q[parity] <= popped_q[parity] + 1'b1;
-      end
+      if (issue) issued_q <= issued_q + 1'b1;
+      popped_q <= popped_q + sequence_t'(pop_q[0]) + sequence_t'(pop_q[1]);
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    ring_tag_q <= '{parity: granted_parity, number: issued_q[granted_parity]};
-  end
+  always_ff @(posedge clk_i) ring_number_q <= issued_q;
 
+  // the low word of an update leaves first, so the high word of a double pop is the second oldest
   always_comb begin
     data = '0;
     data.valid = ring_valid_q;
-    data.data[$bits(tag_t)-1:0] = ring_tag_q;
+    data.data[SequenceWidth-1:0] = ring_number_q;
     for (int parity = 0; parity < Parities; parity++) begin
-      head_tag[parity] = head[parity][$bits(tag_t)-1:0];
-      expected_tag[parity] = '{parity: 1'(parity), number: popped_q[parity]};
+      head_number[parity] = head[parity][SequenceWidth-1:0];
+      expected_number[parity] = popped_q +
+          sequence_t'(1'(parity) != low_parity_q && pop_q[1'(parity)^1'b1]);
     end
   end
 
+  // words there for the pops of the next clock
+  count_t available_next;
+  logic pop_next_legal;
+
+  assign available_next = count_t'(u_bank.count_d) + count_t'(data.valid);
+  assign pop_next_legal = count_t'(pop_next_i[0]) + count_t'(pop_next_i[1]) <= available_next;
+
   logic grant_legal;
   logic read_legal;
-  logic [Parities-1:0] word_ready;
   logic [Parities-1:0] pop_in_order;
 
   assign grant_legal = (grant & (grant - 1'b1)) == '0 && (grant & ~request_q) == '0;
@@ -116,8 +124,8 @@ module formal_rp_fetch_order
       read.addr == granted_addr));
 
   for (genvar parity = 0; parity < Parities; parity++) begin : gen_parity
-    assign word_ready[parity]   = !u_bank.empty[parity] || u_bank.push[parity];
-    assign pop_in_order[parity] = !pop_i[parity] || head_tag[parity] == expected_tag[parity];
+    assign pop_in_order[parity] = !pop_q[parity] ||
+        head_number[parity] == expected_number[parity];
   end
 
 `ifdef FORMAL
@@ -131,9 +139,8 @@ module formal_rp_fetch_order
 
   always_comb begin
     if (!started_q) assume (!rst_ni);
-    for (int parity = 0; parity < Parities; parity++) begin
-      if (pop_i[parity]) assume (word_ready[parity]);
-    end
+    if (rst_ni) assume (pop_next_legal);
+    else assume (pop_next_i == '0);
   end
 
   // reads go out as granted and their words come back in issue order
@@ -149,8 +156,9 @@ module formal_rp_fetch_order
   // triggers
   always_comb begin
     if (started_q && rst_ni) begin
-      cover (pop_i[0] && popped_q[0] == sequence_t'(5));
-      cover (pop_i == '1 && u_bank.outstanding_q == 3'd4 && forced_i);
+      cover (pop_q[0] && popped_q == sequence_t'(5));
+      cover (pop_q == '1 && u_bank.outstanding_q == 3'd4 && forced_i);
+      cover (pop_q == '1 && !low_parity_q && u_bank.count_q == 3'd3);
     end
   end
 
@@ -163,11 +171,12 @@ module formal_rp_fetch_order
   assert property (@(posedge clk_i) disable iff (!rst_ni) read.valid == issue);
   for (genvar parity = 0; parity < Parities; parity++) begin : gen_checks
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      pop_i[parity] |-> head_tag[parity] == expected_tag[parity]);
+      pop_q[parity] |-> head_number[parity] == expected_number[parity]);
   end
 
   // triggers
-  cover property (@(posedge clk_i) disable iff (!rst_ni) pop_i[0] && popped_q[0] == 3'd5);
+  cover property (@(posedge clk_i) disable iff (!rst_ni) pop_q[0] && popped_q == 3'd5);
+  cover property (@(posedge clk_i) disable iff (!rst_ni) pop_q == '1 && !low_parity_q);
 
 `endif
 
