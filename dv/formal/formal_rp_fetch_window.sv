@@ -30,55 +30,50 @@ module formal_rp_fetch_window
   bank_t top_bank;
   logic word0_odd;
   tap_lane_t [Ppc-1:0] taps;
-  logic [Ppc-1:0] blended;
   logic [Ppc-1:0] in_window;
-  logic [Ppc-1:0][WindowRows-1:0][WindowWords-1:0] words_used;
 
   gfbc_reproject_fetch_window #(
       .Cfg(Cfg)
   ) u_window (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .group_i     (group_i),
-      .lanes_i     (lanes_i),
-      .valid_o     (valid),
-      .write_o     (write),
-      .need_o      (need),
-      .slot_o      (slot),
-      .word_o      (word),
-      .top_bank_o  (top_bank),
-      .word0_odd_o (word0_odd),
-      .taps_o      (taps),
-      .blended_o   (blended),
-      .in_window_o (in_window),
-      .words_used_o(words_used)
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .group_i    (group_i),
+      .lanes_i    (lanes_i),
+      .valid_o    (valid),
+      .write_o    (write),
+      .need_o     (need),
+      .slot_o     (slot),
+      .word_o     (word),
+      .top_bank_o (top_bank),
+      .word0_odd_o(word0_odd),
+      .taps_o     (taps),
+      .in_window_o(in_window)
   );
 
-  // updates only for a group, a read only for a written word, and tap records whose used words
-  // and window check match their offsets
+  // blended lanes of the last three clocks, which the tap records of a group follow
+  logic [2:0][Ppc-1:0] blended_q;
+
+  always_ff @(posedge clk_i) begin
+    for (int lane = 0; lane < Ppc; lane++) begin
+      blended_q[0][lane] <= lanes_i[lane].kind == LaneBlend;
+    end
+    blended_q[2:1] <= blended_q[1:0];
+  end
+
+  // updates only for a group, a read only for a written word, and tap records whose blend bit is
+  // that of their lane and whose window check matches their offsets
   logic updates_legal;
   logic [Ppc-1:0] record_legal;
 
   assign updates_legal = (need & ~write) == '0 && (valid || write == '0);
 
   for (genvar lane = 0; lane < Ppc; lane++) begin : gen_record
-    logic [WindowRowWidth-1:0] row_bottom;
     logic [WindowColWidth:0] col_right;
-    logic [WindowRows-1:0][WindowWords-1:0] used;
 
-    assign row_bottom = taps[lane].row_top + WindowRowWidth'(taps[lane].row_step);
     assign col_right = (WindowColWidth + 1)'(taps[lane].col_left) +
         (WindowColWidth + 1)'(taps[lane].col_step);
 
-    for (genvar row = 0; row < WindowRows; row++) begin : gen_row
-      for (genvar column_word = 0; column_word < WindowWords; column_word++) begin : gen_word
-        assign used[row][column_word] =
-            (taps[lane].row_top == WindowRowWidth'(row) || row_bottom == WindowRowWidth'(row)) &&
-            (taps[lane].col_left[WordShift] == 1'(column_word) || col_right[WordShift] == 1'(column_word));
-      end
-    end
-
-    assign record_legal[lane] = words_used[lane] == used && blended[lane] == taps[lane].blend &&
+    assign record_legal[lane] = (!valid || taps[lane].blend == blended_q[2][lane]) &&
         (!in_window[lane] || (32'(taps[lane].row_top) + 32'(taps[lane].row_step) < WindowRows &&
                               32'(col_right) < WindowWords * WordPixels));
   end
