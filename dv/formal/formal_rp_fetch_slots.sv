@@ -202,37 +202,46 @@ module formal_rp_fetch_slots
     assign tap_correct[lane] = !taps[lane].blend || &word_correct;
   end
 
-  // what the slot logic needs of the window: updates only for a placed group and a read only for
-  // a written word, and tap records whose used words and window check match their offsets
-  // The record pipeline only delays the window output, so the record check is placed at the apply
-  // stage, which spares the solver one invariant for every stage. Records without a valid group
-  // are left unchecked because they are not reset.
+  // what the slot logic needs of the window: updates only for a placed group, a read only for a
+  // written word, and a tap inside the window wherever the window says so
+  // The contract is assumed on the first record stage, where the channel folds the window bit
+  // into blend, so the fold and the decode of the used words before the slot update stay under
+  // proof. Records without a valid group are left unchecked because they are not reset.
   logic window_contract;
   logic [Ppc-1:0] record_contract;
+  logic [Ppc-1:0] words_used_correct;
 
   for (genvar lane = 0; lane < Ppc; lane++) begin : gen_record
-    tap_lane_t tap;
+    tap_lane_t first_tap;
+    tap_lane_t apply_tap;
+    logic [WindowColWidth:0] first_right;
     logic [WindowRowWidth-1:0] row_bottom;
     logic [WindowColWidth:0] col_right;
     logic [WindowRows-1:0][WindowWords-1:0] used;
 
-    assign tap = u_channel.record_q[ApplyStage][lane].tap;
-    assign row_bottom = tap.row_top + WindowRowWidth'(tap.row_step);
-    assign col_right = (WindowColWidth + 1)'(tap.col_left) + (WindowColWidth + 1)'(tap.col_step);
+    assign first_tap = u_channel.record_q[lane].tap;
+    assign first_right = (WindowColWidth + 1)'(first_tap.col_left) +
+        (WindowColWidth + 1)'(first_tap.col_step);
+    assign record_contract[lane] = !u_channel.flags_q[0].valid ||
+        !u_channel.record_q[lane].in_window ||
+        (32'(first_tap.row_top) + 32'(first_tap.row_step) < WindowRows &&
+         32'(first_right) < WindowWords * WordPixels);
+
+    assign apply_tap = u_channel.tap_q[ApplyStage][lane];
+    assign row_bottom = apply_tap.row_top + WindowRowWidth'(apply_tap.row_step);
+    assign col_right = (WindowColWidth + 1)'(apply_tap.col_left) +
+        (WindowColWidth + 1)'(apply_tap.col_step);
 
     for (genvar row = 0; row < WindowRows; row++) begin : gen_row
       for (genvar word = 0; word < WindowWords; word++) begin : gen_word
         assign used[row][word] =
-            (tap.row_top == WindowRowWidth'(row) || row_bottom == WindowRowWidth'(row)) &&
-            (tap.col_left[WordShift] == 1'(word) || col_right[WordShift] == 1'(word));
+            (apply_tap.row_top == WindowRowWidth'(row) || row_bottom == WindowRowWidth'(row)) &&
+            (apply_tap.col_left[WordShift] == 1'(word) || col_right[WordShift] == 1'(word));
       end
     end
 
-    assign record_contract[lane] = !u_channel.flags_q[ApplyStage].valid ||
-        (u_channel.record_q[ApplyStage][lane].words_used == used &&
-        (!u_channel.record_q[ApplyStage][lane].in_window ||
-         (32'(tap.row_top) + 32'(tap.row_step) < WindowRows &&
-          32'(col_right) < WindowWords * WordPixels)));
+    assign words_used_correct[lane] = !u_channel.flags_q[ApplyStage].valid ||
+        u_channel.words_used_q[lane] == used;
   end
 
   assign window_contract = &record_contract &&
@@ -266,6 +275,7 @@ module formal_rp_fetch_slots
       assert (&tap_correct);
       assert (&tap_inside);
       assert (&read_not_forced);
+      assert (&words_used_correct);
     end
   end
 
@@ -283,6 +293,7 @@ module formal_rp_fetch_slots
   assert property (@(posedge clk_i) disable iff (!rst_ni) window_contract);
   assert property (@(posedge clk_i) disable iff (!rst_ni) &head_correct);
   assert property (@(posedge clk_i) disable iff (!rst_ni) &slot_correct);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) &words_used_correct);
   for (genvar lane = 0; lane < Ppc; lane++) begin : gen_checks
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       taps[lane].blend |-> tap_present[lane] && tap_correct[lane] && tap_inside[lane]);
