@@ -67,6 +67,7 @@ module tb_formal_rp;
   in_beat_t in_beat = '0;
   pixel_t [Ppc-1:0] in_pixel = '0;
   ring_read_t [Channels-1:0][RowBanks-1:0] ring_read = '0;
+  logic ring_watch = 1'b0;
 
   formal_rp_ring_buffer u_ring_buffer (
       .clk_i     (clk),
@@ -74,26 +75,27 @@ module tb_formal_rp;
       .in_beat_i (in_beat),
       .in_pixel_i(in_pixel),
       .line_i    ('0),
-      .read_i    (ring_read)
+      .read_i    (ring_read),
+      .watch_i   (ring_watch)
   );
 
   // fetch bank
   logic [Requests-1:0] request = '0;
   bank_addr_t [Requests-1:0] request_addr = '0;
-  logic [Requests-1:0] request_parity = '0;
   logic bank_forced = 1'b0;
-  logic [WindowWords-1:0] bank_pop = '0;
+  logic [WindowWords-1:0] bank_pop_next = '0;
+  logic bank_low_parity_next = 1'b0;
 
   formal_rp_fetch_order #(
       .Requests(Requests)
   ) u_fetch_order (
-      .clk_i    (clk),
-      .rst_ni   (rst_n),
-      .request_i(request),
-      .addr_i   (request_addr),
-      .parity_i (request_parity),
-      .forced_i (bank_forced),
-      .pop_i    (bank_pop)
+      .clk_i            (clk),
+      .rst_ni           (rst_n),
+      .request_i        (request),
+      .addr_i           (request_addr),
+      .forced_i         (bank_forced),
+      .pop_next_i       (bank_pop_next),
+      .low_parity_next_i(bank_low_parity_next)
   );
 
   // fetch window and slots, driven by one group stream
@@ -122,6 +124,7 @@ module tb_formal_rp;
   int unsigned rows_checked = 0;
   int unsigned rows_overlapped = 0;
   int unsigned forced_writes = 0;
+  int unsigned followed_pops = 0;
   int unsigned bank_pops = 0;
   int unsigned skipped_words = 0;
   int unsigned blended_taps = 0;
@@ -140,7 +143,9 @@ module tb_formal_rp;
       rows_overlapped <= rows_overlapped + 1;
     if (u_ring_buffer.released && u_ring_buffer.forced_due[0] && u_ring_buffer.push)
       forced_writes <= forced_writes + 1;
-    if (rst_n && bank_pop == 2'b11) bank_pops <= bank_pops + 1;
+    if (u_ring_buffer.released && u_ring_buffer.followed_due[0])
+      followed_pops <= followed_pops + 1;
+    if (rst_n && u_fetch_order.pop_q == 2'b11) bank_pops <= bank_pops + 1;
     if (rst_n && u_fetch_window.valid && u_fetch_window.need != u_fetch_window.write)
       skipped_words <= skipped_words + 1;
     if (rst_n && u_fetch_slots.taps[0].blend) blended_taps <= blended_taps + 1;
@@ -217,6 +222,7 @@ module tb_formal_rp;
     in_beat.ring_pos <= RingPosWidth'($urandom);
     in_beat.beat <= BeatWidth'($urandom);
     for (int lane = 0; lane < Ppc; lane++) in_pixel[lane] <= PixelWidth'($urandom);
+    ring_watch <= $urandom % 4 == 0;
   end
 
   always @(negedge clk) begin
@@ -234,14 +240,16 @@ module tb_formal_rp;
   always @(posedge clk) begin
     request <= Requests'($urandom % 8 == 0 ? '0 : {$urandom, $urandom});
     for (int index = 0; index < Requests; index++) request_addr[index] <= bank_addr_t'($urandom);
-    request_parity <= Requests'($urandom);
     bank_forced <= $urandom % 8 == 0;
   end
 
+  // pops announced a clock ahead, of words there by then
   always @(negedge clk) begin
-    for (int parity = 0; parity < WindowWords; parity++) begin
-      bank_pop[parity] <= u_fetch_order.word_ready[parity] && $urandom % 3 != 0;
-    end
+    int unsigned pops;
+    pops = rst_n ? $urandom % 3 : 0;
+    if (pops > 32'(u_fetch_order.available_next)) pops = 32'(u_fetch_order.available_next);
+    bank_pop_next <= pops == 2 ? 2'b11 : pops == 1 ? 2'(1 << ($urandom % 2)) : 2'b00;
+    bank_low_parity_next <= 1'($urandom);
   end
 
   // coordinate groups, lines of beats whose rows drift within the reach
@@ -302,10 +310,11 @@ module tb_formal_rp;
 
     $display("commits %0d, frame poses %0d, rows checked %0d, rows overlapped %0d", commits,
              frame_poses, rows_checked, rows_overlapped);
-    $display("forced writes %0d, bank pops %0d, skipped words %0d, blended taps %0d, late %0d",
-             forced_writes, bank_pops, skipped_words, blended_taps, late_groups);
+    $display("forced writes %0d, followed pops %0d, bank pops %0d, skipped words %0d", forced_writes,
+             followed_pops, bank_pops, skipped_words);
+    $display("blended taps %0d, late %0d", blended_taps, late_groups);
     if (commits == 0 || frame_poses == 0 || rows_checked == 0 || rows_overlapped == 0 ||
-        forced_writes == 0 || bank_pops == 0 || skipped_words == 0 || blended_taps == 0 ||
+        forced_writes == 0 || followed_pops == 0 || bank_pops == 0 || skipped_words == 0 || blended_taps == 0 ||
         late_groups == 0) begin
       $display("FAIL formal-sva: a property was never exercised");
       $finish;
