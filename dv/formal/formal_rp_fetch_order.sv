@@ -110,7 +110,7 @@ module formal_rp_fetch_order
 
   // words there for the pops of the next clock
   count_t available_next;
-  logic pop_next_legal;
+  logic   pop_next_legal;
 
   assign available_next = count_t'(u_bank.count_d) + count_t'(data.valid);
   assign pop_next_legal = count_t'(pop_next_i[0]) + count_t'(pop_next_i[1]) <= available_next;
@@ -124,8 +124,7 @@ module formal_rp_fetch_order
       read.addr == granted_addr));
 
   for (genvar parity = 0; parity < Parities; parity++) begin : gen_parity
-    assign pop_in_order[parity] = !pop_q[parity] ||
-        head_number[parity] == expected_number[parity];
+    assign pop_in_order[parity] = !pop_q[parity] || head_number[parity] == expected_number[parity];
   end
 
 `ifdef FORMAL
@@ -139,8 +138,7 @@ module formal_rp_fetch_order
 
   always_comb begin
     if (!started_q) assume (!rst_ni);
-    if (rst_ni) assume (pop_next_legal);
-    else assume (pop_next_i == '0);
+    assume (rst_ni ? pop_next_legal : pop_next_i == '0);
   end
 
   // reads go out as granted and their words come back in issue order

@@ -192,8 +192,7 @@ module formal_rp_ring_buffer
   // triggers
   cover property (@(posedge clk_i) disable iff (!released)
     forced_due[0] && push && read_i[0][u_ring.head[0].bank].valid);
-  cover property (@(posedge clk_i) disable iff (!released)
-    followed_due[1] && u_ring.count[1] > 2);
+  cover property (@(posedge clk_i) disable iff (!released) followed_due[1] && u_ring.count[1] > 2);
 
 `endif
 

@@ -143,8 +143,7 @@ module tb_formal_rp;
       rows_overlapped <= rows_overlapped + 1;
     if (u_ring_buffer.released && u_ring_buffer.forced_due[0] && u_ring_buffer.push)
       forced_writes <= forced_writes + 1;
-    if (u_ring_buffer.released && u_ring_buffer.followed_due[0])
-      followed_pops <= followed_pops + 1;
+    if (u_ring_buffer.released && u_ring_buffer.followed_due[0]) followed_pops <= followed_pops + 1;
     if (rst_n && u_fetch_order.pop_q == 2'b11) bank_pops <= bank_pops + 1;
     if (rst_n && u_fetch_window.valid && u_fetch_window.need != u_fetch_window.write)
       skipped_words <= skipped_words + 1;
@@ -310,12 +309,12 @@ module tb_formal_rp;
 
     $display("commits %0d, frame poses %0d, rows checked %0d, rows overlapped %0d", commits,
              frame_poses, rows_checked, rows_overlapped);
-    $display("forced writes %0d, followed pops %0d, bank pops %0d, skipped words %0d", forced_writes,
-             followed_pops, bank_pops, skipped_words);
+    $display("forced writes %0d, followed pops %0d, bank pops %0d, skipped words %0d",
+             forced_writes, followed_pops, bank_pops, skipped_words);
     $display("blended taps %0d, late %0d", blended_taps, late_groups);
     if (commits == 0 || frame_poses == 0 || rows_checked == 0 || rows_overlapped == 0 ||
-        forced_writes == 0 || followed_pops == 0 || bank_pops == 0 || skipped_words == 0 || blended_taps == 0 ||
-        late_groups == 0) begin
+        forced_writes == 0 || followed_pops == 0 || bank_pops == 0 || skipped_words == 0 ||
+        blended_taps == 0 || late_groups == 0) begin
       $display("FAIL formal-sva: a property was never exercised");
       $finish;
     end
