@@ -1630,7 +1630,7 @@ properties as concurrent assertions in Verilator on seeds 1, 3 and 4.
        because the forced write takes the bank at 7 words
    * - ``rp_fetch_order``
      - each bank issues the granted reads, never to a forced bank, and its
-       words leave each parity queue in issue order
+       words leave its shared read queue in issue order
    * - ``rp_fetch_window``
      - the slot updates and tap records that the window hands to the slots
        are consistent
