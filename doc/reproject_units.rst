@@ -930,3 +930,8 @@ every copy equals the positions registered from the tap records. The extra
 stage costs 3,264 flops at PPC 4 (2,304 window bits, 1,344 position copies
 and 132 bits of flags and fractions, less the 516 bits of the former tap
 register).
+
+Stage 2 also keeps a second copy of the vertical fraction of every lane,
+which the complemented top-row terms of the vertical blend read, because the
+fraction alone drove 69 term gates. Both registers have the ``keep``
+attribute, or synthesis merges them, and an assertion checks that they agree.

@@ -94,8 +94,10 @@ module gfbc_reproject_filter
   endfunction
 
   // The same for the vertical blend, on rows still in carry-save form, so both halves of each
-  // row are complemented and f is carried in twice, with the rounding constant beside it.
-  function automatic carry_save_t lerp_vertical(carry_save_t top, carry_save_t bottom, frac_t frac);
+  // row are complemented and f is carried in twice, with the rounding constant beside it. The
+  // complemented top terms take f from a copy of their own, frac_top.
+  function automatic carry_save_t lerp_vertical(carry_save_t top, carry_save_t bottom, frac_t frac,
+                                                frac_t frac_top);
     arith_rows_t terms;
     arith_pair_t value;
     terms = '0;
@@ -106,6 +108,8 @@ module gfbc_reproject_filter
       if (frac[bit_index]) begin
         terms[3+bit_index] = arith_word_t'(vertical_t'(bottom.sum << bit_index));
         terms[3+SourceFrac+bit_index] = arith_word_t'(vertical_t'(bottom.carry << bit_index));
+      end
+      if (frac_top[bit_index]) begin
         terms[3+2*SourceFrac+bit_index] = arith_word_t'(vertical_t'(~top.sum << bit_index));
         terms[3+3*SourceFrac+bit_index] = arith_word_t'(vertical_t'(~top.carry << bit_index));
       end
@@ -169,7 +173,9 @@ module gfbc_reproject_filter
 
   // Each lane of each channel has processes of its own, because read_slang stops unrolling a
   // process after 4,000 loop passes and the compressors of all lanes together need more.
+  // The vertical fraction loads 69 term gates, so the top-row terms read a copy of it.
   partial_rows_t  [Channels-1:0][Ppc-1:0] partial_rows_q;
+  frac_t          [Channels-1:0][Ppc-1:0] frac_top_q;
   partial_blend_t [Channels-1:0][Ppc-1:0] blended_q;
 
   for (genvar channel = 0; channel < Channels; channel++) begin : gen_channel
@@ -198,7 +204,8 @@ module gfbc_reproject_filter
 
       // horizontal blend in carry-save form
       // The sign bit of a (32 - f) + b f is zero and the sum fits 13 bits, so the sum is formed
-      // modulo 2^13.
+      // modulo 2^13. Kept, or synthesis merges the fraction into its copy.
+      (* keep *)
       always_ff @(posedge clk_i) begin
         partial_rows_q[channel][lane] <= '{
             blend: weights_q[channel][lane].blend,
@@ -208,13 +215,19 @@ module gfbc_reproject_filter
         };
       end
 
+      (* keep *)
+      always_ff @(posedge clk_i) begin
+        frac_top_q[channel][lane] <= weights_q[channel][lane].frac_y;
+      end
+
       // vertical blend with the rounding constant, in carry-save form
       always_ff @(posedge clk_i) begin
         blended_q[channel][lane].blend <= partial_rows_q[channel][lane].blend;
         blended_q[channel][lane].value <= lerp_vertical(
             partial_rows_q[channel][lane].top,
             partial_rows_q[channel][lane].bottom,
-            partial_rows_q[channel][lane].frac_y
+            partial_rows_q[channel][lane].frac_y,
+            frac_top_q[channel][lane]
         );
       end
     end
@@ -274,6 +287,10 @@ module gfbc_reproject_filter
         !$isunknown(
           blended_q[channel][lane].value
       ));
+
+      FractionCopiesAgree :
+      assert property (@(posedge clk_i) disable iff (!rst_n)
+        frac_top_q[channel][lane] == partial_rows_q[channel][lane].frac_y);
     end
   end
   SelectCopiesAgree :
