@@ -367,6 +367,10 @@ starts and the transform starts.
      - ``line_info_t``
      - line setup, in clock ``O(n) + ds(n) - 42`` of active output lines.
        ``rules_kept`` is valid in every clock
+   * - ``line_valid_o``
+     - out
+     - ``logic [LineValidCopies]``
+     - copies of ``line_o.valid``, same clock
    * - ``raster_o``
      - out
      - ``raster_t``
@@ -411,6 +415,12 @@ setup that finds a G8 error, and only the ownership assertions of the ring and
 the row buffers read it. The vertical blanking (G8) is counted on the lead
 replay, 42 clocks ahead of the pins, so that the line setup of line 0 already
 knows the result.
+
+The line valid of ``line_o`` loads about a hundred line registers in the
+coordinate unit, so the timing unit also drives ``LineValidCopies`` (2)
+copies of it on ``line_valid_o``. The copies take the same next state as
+``line_o.valid``. The original and each copy sit in processes of their own
+with the ``keep`` attribute, or synthesis merges them.
 
 Ring
 ----
@@ -644,7 +654,10 @@ and lane, the row in the band and the column load enables once for every
 channel and axis, and the pixel offset once for every channel, lane and axis,
 so that no copy drives more than 64 loads. Each copy has its own
 ``always_ff`` with the ``keep`` attribute, because synthesis merges the
-replicated bits of one register.
+replicated bits of one register. The line valid of ``line_i`` loads the row,
+the height and the last column of the line. The width, ring base, slot and
+lane enables load under copy 0 of ``line_valid_i`` and the row copies under
+copy 1, so that no valid drives more than 64 loads.
 
 Every sum wider than about 18 bits is split so that no carry ripples through
 more than half of it in one clock. A column value is formed in carry-save
@@ -671,6 +684,10 @@ rounding, and classification.
      - in
      - ``line_info_t``
      - line setup, 16 clocks before the first raster beat
+   * - ``line_valid_i``
+     - in
+     - ``logic [LineValidCopies]``
+     - copies of ``line_i.valid`` from the timing unit
    * - ``raster_i``
      - in
      - ``raster_t``

@@ -72,6 +72,7 @@ module gfbc_reproject
   logic                                                  frame_start;
   logic                                                  line_start;
   line_info_t                                            line_info;
+  logic             [ LineValidCopies-1:0]               line_valid;
   raster_t                                               raster;
   transform_start_t                                      transform_start;
   logic                                                  geometry_error;
@@ -177,6 +178,7 @@ module gfbc_reproject
       .frame_start_o   (frame_start),
       .line_start_o    (line_start),
       .line_o          (line_info),
+      .line_valid_o    (line_valid),
       .raster_o        (raster),
       .transform_o     (transform_start),
       .geometry_error_o(geometry_error)
@@ -230,6 +232,7 @@ module gfbc_reproject
       .rst_ni         (rst_ni),
       .settings_i     (settings),
       .line_i         (line_info),
+      .line_valid_i   (line_valid),
       .raster_i       (raster),
       .vertex_read_o  (vertex_read),
       .vertex_column_i(vertex_column),

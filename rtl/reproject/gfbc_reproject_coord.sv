@@ -9,10 +9,11 @@ module gfbc_reproject_coord
 
     // frame and line, only the enable and the band slot of the line are read
     /* verilator lint_off UNUSEDSIGNAL */
-    input frame_settings_t settings_i,
-    input line_info_t      line_i,
+    input frame_settings_t                       settings_i,
+    input line_info_t                            line_i,
+    input logic            [LineValidCopies-1:0] line_valid_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input raster_t         raster_i,
+    input raster_t                               raster_i,
 
     // vertex rows
     output vertex_read_t   vertex_read_o,
@@ -238,12 +239,20 @@ module gfbc_reproject_coord
   (* keep *)
   always_ff @(posedge clk_i) begin
     if (line_i.valid) begin
-      line_y_q         <= line_i.y;
+      line_y_q      <= line_i.y;
+      line_height_q <= line_i.height;
+      last_column_q <= vertex_col_t'((line_i.width + size_t'(CellSize - 1)) >> CellShift);
+    end
+  end
+
+  // The other line registers load under copies of the line valid from the timing unit, which
+  // keep the load of each below 64. Copy 0 takes the width, ring base, slot and lane enables,
+  // copy 1 the row copies.
+  always_ff @(posedge clk_i) begin
+    if (line_valid_i[0]) begin
       line_width_q     <= line_i.width;
-      line_height_q    <= line_i.height;
       line_ring_base_q <= line_i.ring_base;
       line_slot_q      <= line_i.band_slot;
-      last_column_q    <= vertex_col_t'((line_i.width + size_t'(CellSize - 1)) >> CellShift);
     end
   end
 
@@ -252,7 +261,7 @@ module gfbc_reproject_coord
     for (genvar axis = 0; axis < Axes; axis++) begin : gen_row_axis
       (* keep *)
       always_ff @(posedge clk_i) begin
-        if (line_i.valid) begin
+        if (line_valid_i[1]) begin
           line_row_q[channel][axis] <= line_i.row_in_band;
         end
       end
@@ -268,7 +277,7 @@ module gfbc_reproject_coord
       always_ff @(posedge clk_i or negedge rst_n) begin
         if (!rst_n) begin
           lane_enable_q[channel][lane] <= 1'b0;
-        end else if (line_i.valid) begin
+        end else if (line_valid_i[0]) begin
           lane_enable_q[channel][lane] <= settings_i.enable;
         end
       end
@@ -707,6 +716,10 @@ module gfbc_reproject_coord
   RowCopiesAgree :
   assert property (@(posedge clk_i) disable iff (!rst_n)
     line_i.valid |=> line_row_q == {(Channels * Axes) {line_row_q[0][AxisU]}});
+
+  LineValidCopiesAgree :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+    line_valid_i == {LineValidCopies{line_i.valid}});
 
   LoadCopiesAgree :
   assert property (@(posedge clk_i) disable iff (!rst_n)

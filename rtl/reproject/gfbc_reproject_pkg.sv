@@ -315,6 +315,9 @@ package gfbc_reproject_pkg;
     size_t height;
   } frame_size_t;
 
+  // copies of the line valid that load the line registers of the coordinates
+  localparam int unsigned LineValidCopies = 2;
+
   // line setup for the coordinates, PreludeClocks ahead of the first raster beat
   typedef struct packed {
     logic valid;

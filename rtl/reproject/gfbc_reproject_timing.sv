@@ -3,23 +3,24 @@ module gfbc_reproject_timing
 #(
     parameter gfbc_reproject_cfg_t Cfg = GfbcReprojectCfgDefault
 ) (
-    input  logic             clk_i,
-    input  logic             rst_ni,
-    input  video_sync_t      in_sync_i,
-    input  frame_size_t      frame_size_i,
+    input  logic                                   clk_i,
+    input  logic                                   rst_ni,
+    input  video_sync_t                            in_sync_i,
+    input  frame_size_t                            frame_size_i,
     // only the enable gates the transform starts
     /* verilator lint_off UNUSEDSIGNAL */
-    input  frame_settings_t  settings_i,
+    input  frame_settings_t                        settings_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic             in_frame_o,
-    output in_beat_t         in_beat_o,
-    output video_sync_t      out_sync_o,
-    output logic             frame_start_o,
-    output logic             line_start_o,
-    output line_info_t       line_o,
-    output raster_t          raster_o,
-    output transform_start_t transform_o,
-    output logic             geometry_error_o
+    output logic                                   in_frame_o,
+    output in_beat_t                               in_beat_o,
+    output video_sync_t                            out_sync_o,
+    output logic                                   frame_start_o,
+    output logic                                   line_start_o,
+    output line_info_t                             line_o,
+    output logic             [LineValidCopies-1:0] line_valid_o,
+    output raster_t                                raster_o,
+    output transform_start_t                       transform_o,
+    output logic                                   geometry_error_o
 );
 
   // reset stage
@@ -237,6 +238,8 @@ module gfbc_reproject_timing
 
   // output strobes
   line_info_t line_q;
+  logic line_valid_d;
+  logic [LineValidCopies-1:0] line_valid_q;
   raster_t raster_q;
   logic line_start_q;
   logic frame_start_q;
@@ -648,6 +651,10 @@ module gfbc_reproject_timing
   assign lead_band_start = lead_q.replay && lead_q.active &&
       lead_row_q.row[RowInBandWidth-1:0] == BandLastRow && band_next_ok_q;
 
+  assign line_valid_d = pattern_d.de && lead_clock_q == lead_q.de_start;
+
+  // kept, or synthesis merges the line valid into one of its copies
+  (* keep *)
   always_ff @(posedge clk_i or negedge rst_n) begin
     if (!rst_n) begin
       line_q <= '0;
@@ -655,7 +662,7 @@ module gfbc_reproject_timing
       line_start_q <= 1'b0;
       frame_start_q <= 1'b0;
     end else begin
-      line_q.valid <= pattern_d.de && lead_clock_q == lead_q.de_start;
+      line_q.valid <= line_valid_d;
       line_q.y <= lead_row_q.row;
       line_q.band <= lead_row_q.row[RowWidth-1:RowInBandWidth];
       line_q.band_slot <= lead_row_q.slot;
@@ -679,7 +686,22 @@ module gfbc_reproject_timing
     end
   end
 
+  // The line valid of the descriptor loads about a hundred line registers in the coordinate
+  // unit, so copies of it go out beside the descriptor. Each copy has an always_ff of its own
+  // with the keep attribute, or synthesis merges the copies.
+  for (genvar copy = 0; copy < LineValidCopies; copy++) begin : gen_line_valid
+    (* keep *)
+    always_ff @(posedge clk_i or negedge rst_n) begin
+      if (!rst_n) begin
+        line_valid_q[copy] <= 1'b0;
+      end else begin
+        line_valid_q[copy] <= line_valid_d;
+      end
+    end
+  end
+
   assign line_o = line_q;
+  assign line_valid_o = line_valid_q;
   assign raster_o = raster_q;
   assign line_start_o = line_start_q;
   assign frame_start_o = frame_start_q;
@@ -933,6 +955,10 @@ module gfbc_reproject_timing
     !$isunknown(out_sync_o) && !$isunknown(line_o.valid) && !$isunknown(raster_o.valid) &&
       !$isunknown(transform_o.valid) && !$isunknown(geometry_error_o));
   // verilog_format: on
+
+  LineValidCopiesAgree :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+    line_valid_q == {LineValidCopies{line_q.valid}});
   /* verilator lint_on SYNCASYNCNET */
 `endif
 
