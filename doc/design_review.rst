@@ -281,3 +281,75 @@ specification (``doc/reproject.rst``) carries the fix.
        derived from it in the specification's schedule proofs.
      - ``make case-rp-reversal_cell_boundary`` reverses ``v`` at every cell
        boundary within the limits, exact and with no LATE.
+
+RTL review of the reprojection engine
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A review of the engine's RTL, after its top-level cases passed, found the
+six faults below. Each is fixed in the RTL or the testbench.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - RR-1
+     - Seven planted faults (``r03``, ``r06``, ``r08``, ``r11``, ``r14``,
+       ``r22``, ``r25``) passed every case, and ``r01`` made a ``while`` loop
+       of the reciprocal run forever at time 0.
+     - medium
+     - Assertions that the vertex table output registers load only after a
+       read, that the ownership checks are off only while a geometry error is
+       marked, that a frame's row count is checked once and that the line
+       enable copies agree, a case with a 2-clock front porch, and bounded
+       loops (RR-2). ``r03`` is proved equivalent with eqy and waived.
+     - ``make mutants-ci`` kills 29 of the 30 rows, and
+       ``dv/mutants/equivalence.sh r03`` proves the waived one.
+   * - RR-2
+     - The carry-save compressor and segmented adder were written four times,
+       in the reciprocal, the transform, the coordinate unit and the filter,
+       some with ``while`` loops that a changed comparison keeps running.
+     - low
+     - One package of functions, ``gfbc_reproject_arith_pkg``, used by all
+       four, with every loop bounded by elaboration constants.
+     - ``make test-reproject``, every case bit-exact, and ``make
+       mutant-r01`` ends in a kill.
+   * - RR-3
+     - Each tap record bit of the fetch drove 514 loads in the filter's
+       selects.
+     - medium
+     - Registered copies of the tap rows and columns beside their bit slices,
+       10 loads each, with an assertion that they agree. The filter latency
+       is unchanged.
+     - ``make test-reproject``, and the load survey in
+       ``doc/synthesis.rst``.
+   * - RR-4
+     - 528,277 cells and 46,540 flip-flops, with wide records carried through
+       pipelines that read them only at the end.
+     - low
+     - A shared read queue in each fetch bank, trimmed tap records, write
+       buffer targets kept once for three channels, and frame descriptors
+       queued once a frame. 42,319 flip-flops after, with the copies of RR-3
+       added.
+     - ``make synth SYN_TOP=gfbc_reproject`` and the unit table in
+       ``doc/synthesis.rst``.
+   * - RR-5
+     - A forced ring write within the geometry limits was checked only by the
+       ring and fetch testbench.
+     - medium
+     - A monitor in ``tb_reproject`` fails a case on a forced write in an
+       output frame that the model marks as within the limits.
+     - ``make test-reproject``, every case at widths up to 2560, and
+       ``make case-rp-forced_write_recovery`` forces writes past the limits.
+   * - RR-6
+     - The codec's planted faults ``m39`` and ``m40`` repeated ``m34`` and
+       ``m35`` on the same lines, because a later draw skipped only the
+       recorded line numbers.
+     - low
+     - ``draw.py --add`` skips every line that a row of either table holds,
+       wherever it has moved. ``m39`` and ``m40`` were drawn again.
+     - ``make mutant-m39`` and ``make mutant-m40``.

@@ -60,15 +60,15 @@ Results
    :header-rows: 1
 
    * - figure
-     - current RTL
+     - release 1.1
      - release 1.0
      - measured by
    * - cell instances
-     - 709,904
+     - 719,095
      - 706,905
      - ``make synth``
    * - flip-flops
-     - 49,434
+     - 49,526
      - 49,235
      - ``make synth``
    * - SRAM macros
@@ -77,74 +77,78 @@ Results
      - 6
      - ``make synth``
    * - cell area before placement
-     - 8.71 mm2
+     - 8.80 mm2
      - 8.69 mm2
      - ``make synth``
    * - placed standard cell and macro area, utilization
-     - 6.59 mm2, 30 %
+     - 6.64 mm2, 30 %
      - 6.56 mm2, 30 %
      - ``make place``
    * - worst setup slack after placement
-     - -1.087 ns
+     - -1.641 ns
      - -1.568 ns
      - ``make place``
    * - total negative setup slack after placement
-     - -23.105 ns
+     - -4.787 ns
      - -7.591 ns
      - ``make place``
    * - failing setup endpoints after placement
-     - 35 (14 in the decoder row cache behind ``u_decoder.line_q``, 16 on
-       ``u_arbiter.slot_q`` behind ``mem_rsp_i.ready``, 5 at row cache
-       macro address pins)
+     - 9 (4 on ``u_palette.u_final.u_result.half_error_q`` behind
+       ``u_palette.u_final.u_nearest.second_pair_q``, 5 on
+       ``u_assembler.block_o`` behind a line buffer macro read)
      - 13, all on the predictive chain
      - ``make place``
    * - worst recovery slack after placement
-     - +4.994 ns
+     - +5.177 ns
      - +3.857 ns
      - ``make place``
    * - minimum-delay checks failing before clock tree synthesis
-     - 162, 159 of them hold at SRAM pins and 3 at data bits of
-       ``mem_req_o`` (worst -0.034 ns), none a removal check
+     - MINSPLIT
      - 27, all hold at SRAM pins
      - ``make place``
    * - reset assertion to the port outputs, worst maximum and minimum
        delay slack
-     - -0.190 ns to the ``mem_req_o`` valid bit and -0.162 ns to its write
-       bit at the maximum delay; every other output met, worst +2.507 ns
-       (``out_vsync_o``) and +1.937 ns (``out_de_o``)
+     - +1.298 ns (``irq_o``) and +2.243 ns (``out_de_o``); +2.337 ns and
+       +2.438 ns to ``mem_req_o``
      - +2.237 ns (``irq_o``) and +1.691 ns (``out_hsync_o``)
      - ``make place``
 
-The figures were taken on the netlist that ``make synth`` wrote after the
-predictive chain was rebuilt and the reset stages were given the ``keep``
-attribute. The split of the Lloyd and final stages into sub-modules came
-after it. Elaborated, flattened and compared by Yosys with ``SYNTHESIS``
-defined, the split stages are equivalent to the ones synthesized (every
-checkpoint of both proved), so the figures hold for the current RTL. ``make
-synth`` took 23 minutes and ``make place`` 63 minutes on four threads of a
-machine shared with simulations and three unit runs. The unplaced timing of
+The release 1.1 figures were taken on the current RTL. ``make synth`` took
+about 25 minutes and ``make place`` 55 minutes on four threads of a machine
+shared with simulations and two unit runs. The unplaced timing of
 ``syn/sta.tcl`` (worst setup slack -1.759 ns with the ``Zero`` wire load) is
 set by unbuffered high-fanout nets and is not a figure of merit.
 
-The predictive chain, one DPCM step a clock with its compare bounds formed a
-clock early, has no failing endpoint after placement. The worst path now runs
-from ``u_decoder.line_q[1]`` through 19 logic cells (5.28 ns) and 9 buffers
-(7.61 ns) to ``u_decoder.u_cache.count_q[10]``: the line counter decides the
-row handover and release, and its wires across the row cache cost more than
-its logic. The arbiter's ``slot_q`` takes ``mem_rsp_i.ready`` with 3.75 ns of
-input delay through 8 logic cells and 5 buffers and fails by 0.707 ns. Both
-need a clock of their own in the RTL, which has not been done.
+Two placements were measured since release 1.0. The first, after the
+predictive chain was rebuilt one DPCM step a clock, left that chain with no
+failing endpoint and missed by -1.087 ns on 35 endpoints in the decoder row
+cache behind the line counter and on the arbiter's fetch slots behind
+``mem_rsp_i.ready``. The decoder now registers its row handover and release
+conditions a clock ahead, the arbiter advances its slots a clock after a
+read is loaded so that ready only selects, and ``mem_req_o`` valid and write
+come from port flops that drive nothing else. None of those paths fails in
+the release 1.1 placement, and reset assertion to ``mem_req_o``, which that
+placement missed by 0.190 ns, is met by 2.337 ns.
+
+Two paths still fail. The worst runs from ``second_pair_q`` of the final
+nearest-centroid search through the selected colour and 24 logic cells
+(11.77 ns) and 3 buffers (1.53 ns) to the top bits of the half-block error
+in ``gfbc_palette_result``. It crosses from one sub-module of the final stage
+into the other, so no unit run times it, and the error sum needs a second
+clock in the RTL. The other runs from a data pin of a 512x32 line buffer
+macro (6.50 ns access at the slow corner) through 9 wire buffers (3.22 ns),
+because the macro is placed far from its reader, into ``block_o`` of the
+assembler. It fails by 0.275 ns and needs the macro output registered beside
+the macro. Neither was fixed in this release.
 
 The netlist holds six reset stage flops, one for each unit but the predictive
 mode. Its result valid drives no logic at the top, because the palette
 engine's valid marks the result, so synthesis removes its valid chain and
-with it the stage, which then has no load. Reset assertion to ``mem_req_o``
-misses the maximum delay by 0.190 ns, where release 1.0 met it by 2.717 ns
-with the stages merged into one. That path has not been analysed further.
+with it the stage, which then has no load.
 
 ``make gls`` passes on this netlist: 10 writes, 20 reads and 56 scan beats
 bit-exact over two frames, with the control outputs known for 896 clocks
-after reset.
+after reset. It took 42 s to compile and 81 s to run.
 
 Reprojection engine
 ~~~~~~~~~~~~~~~~~~~
@@ -158,37 +162,104 @@ same constraints.
    :header-rows: 1
 
    * - figure
-     - value
+     - current RTL
+     - first synthesis
    * - cell instances
+     - 516,295
      - 528,277
    * - flip-flops
+     - 42,319
      - 46,540
    * - SRAM macros
      - 40 (24 1024x64 for the ring, 7 1024x32 for the vertex table, 9
        64x64 for the three transformed rows)
+     - 40
    * - cell area before placement
-     - 14.47 mm2, 7.77 mm2 of it in macros
-   * - worst register-to-register data path, high-fanout nets taken as
-       buffered
-     - 5.29 ns, 14 logic levels (``u_transform.u_reciprocal.recip_o`` to
-       ``u_transform.quotient_q``)
-   * - worst path of the survey
-     - 7.62 ns, a vertex table macro read (7.25 ns access) into its
-       register, slack +4.48 ns
+     - 14.11 mm2, 7.77 mm2 of it in macros
+     - 14.47 mm2
    * - worst setup slack as synthesized, ``Zero`` wire load
-     - -19.883 ns, set by the unbuffered reset stage nets (up to 2,199
-       loads)
+     - -11.100 ns, set by unbuffered high-fanout nets
+     - -19.883 ns
 
-The survey took every net with more than 16 loads as buffered (a flop driving
-one at 0.35 ns clock-to-output, a gate at no delay, every pin at a 0.1 ns
-slew) and timed the 20,000 worst endpoints. The first synthesis of the engine
-had 36- to 38-level paths in the transform, the reciprocal, the coordinates
-and the filter, a 38-level window decision in the fetch and a vertex table
-read that reached the APB port without a register. These are now in
-carry-save form over several clocks, and a MESH_DATA read takes one wait
-state. The tap records of the fetch drive the filter's selects with 514
-loads each and are left to the buffering of placement. Placement and
-routing of the engine have not been run.
+Both columns come from ``make synth SYN_TOP=gfbc_reproject``. The first
+synthesis had 36- to 38-level paths in the transform, the reciprocal, the
+coordinates and the filter, a 38-level window decision in the fetch and a
+vertex table read that reached the APB port without a register. These are
+in carry-save form over several clocks, and a MESH_DATA read takes one wait
+state. A survey of that netlist, which took every net with more than 16 loads
+as buffered, found its worst register-to-register path at 5.29 ns (14 logic
+levels, the reciprocal into the transform's quotient register). The survey
+was not repeated on the current RTL.
+
+Since the first synthesis, the fetch banks share one read queue between
+their two word parities, the fetch carries only the tap record and one window
+bit through its update pipeline, the ring keeps the bank and address of its
+write buffers once for the three channels, and the timing unit queues the
+frame size, ring base and tag once a frame instead of with every line. These
+cut 7,708 flip-flops (Yosys generic synthesis, 46,488 to 38,780). Copies were
+then added where one flop drove many loads: the filter's tap selects (3,264
+flops, each tap record bit down from 514 loads to 10), the coordinate unit's
+line enable, line row and lane offsets, the control unit's pose select and
+commit load, the transform's position and column slot, the line valid and
+the vertical blend fraction. Every flop of the engine now drives at most 64
+loads after flattening, reset stages and SRAM buses aside, except
+``frame_start`` of the timing unit, which drives 255 in the control unit.
+
+``make synth SYN_TOP=gfbc_reproject SYNTH_HIERARCHICAL=1 BUILD=<folder>``
+keeps the units apart and gives the figures below, in a build folder of its
+own so that the flat netlist is kept. Kept apart, the units are not optimized
+across their ports, so the sum differs from the flat netlist above.
+
+.. list-table:: Reprojection engine units, hierarchical synthesis
+   :header-rows: 1
+
+   * - unit
+     - cells
+     - flip-flops
+     - SRAM macros
+   * - ``gfbc_reproject`` (port flops)
+     - 326
+     - 199
+     - 0
+   * - ``gfbc_reproject_control``
+     - 2,873
+     - 744
+     - 0
+   * - ``gfbc_reproject_timing``
+     - 6,155
+     - 1,796
+     - 0
+   * - ``gfbc_reproject_ring``
+     - 12,472
+     - 3,687
+     - 24
+   * - ``gfbc_reproject_mesh``
+     - 895
+     - 234
+     - 7
+   * - ``gfbc_reproject_transform`` with the reciprocal
+     - 57,056
+     - 3,284
+     - 9
+   * - ``gfbc_reproject_coord``
+     - 95,815
+     - 5,937
+     - 0
+   * - ``gfbc_reproject_fetch``
+     - 88,082
+     - 21,857
+     - 0
+   * - ``gfbc_reproject_filter``
+     - 136,884
+     - 5,017
+     - 0
+   * - total, with the top's reset stage
+     - 400,560
+     - 42,756
+     - 40
+
+``make gls SYN_TOP=gfbc_reproject`` on the netlist of the current RTL:
+GLSRP. Placement and routing of the engine have not been run.
 
 Units
 -----

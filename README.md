@@ -116,16 +116,16 @@ ended.
 `JOBS` sets the parallel jobs. It defaults to one a core and at most one for
 each 1.5 GB of free memory.
 
-## Codec figures
+## Codec release 1.1
 
-Release 1.0 of the codec stands as it was released. Since then the
-predictive chain runs one DPCM step a clock, the Lloyd and final stages are
-split into sub-modules that are placed and routed alone, every unit keeps its
-own reset tree, and CI shares one set of case runs between test and coverage.
-Release 1.1 waits for 80 MHz after placement and the routed unit list, which
-the known issues below give with their best figures. The table puts each of
-the requirements' targets beside the figure measured on the current RTL and
-the make target that measured it.
+Release 1.1 of the codec runs the predictive chain one DPCM step a clock,
+splits the Lloyd and final stages into sub-modules that are placed and routed
+alone, keeps a reset tree for every unit, registers the decoder's row
+handover and release conditions a clock ahead, keeps `mem_rsp_i.ready` to a
+select in the arbiter, and shares one set of case runs between test and
+coverage in CI. The table puts each of the requirements' targets beside the
+figure measured on this release and the make target that measured it. Two
+targets are missed and listed under known issues.
 
 | requirement | target | measured | make target |
 |---|---|---|---|
@@ -139,17 +139,17 @@ the make target that measured it.
 | no block misses its latency bound | all | all cases (write latency monitor and block checker) | `make test` |
 | the five named cases (one color, two converging centroids, window rewritten mid-frame, short final block row, reset while a write is pending) | pass | `one_color`, `centroids_converge`, `window_mid_frame`, `odd_height`, `reset_write_pending` pass | `make test` |
 | PIXELS_PER_CLK 2 and 4, LLOYD_ITERS 1 to 4, MAX_WIDTH 720 to 2560 | tested | eight builds cover every value, and write FIFO depths 4, 8 and 16 | `make test` |
-| lint and elaboration of the default build | clean | Verible format, Verilator `-Wall` and slang `-Wextra` clean; no latch, loop, undriven or multiply driven net | `make lint`, `make elab` |
-| RTL line and branch coverage, test plan cover points | 90 %, all | 99.4 % of lines, 98.1 % of branches, 64 of 64 cover points | `make coverage` |
+| lint and elaboration of the default build | clean | Verible parse and format, Verilator `-Wall` and slang `-Wextra` clean; no latch, loop, undriven or multiply driven net | `make lint`, `make elab` |
+| RTL line and branch coverage, test plan cover points | 90 %, all | CODECCOV | `make coverage` |
 | formal proofs, and the same properties as SVA in Verilator | all pass | 7 of 7 unbounded (abc pdr) with every cover reached, 3 of 3 SVA seeds | `make formal` |
 | planted faults | 30, at most 2 waived | 29 killed, 1 waived (m12) | `make mutants-ci` |
-| setup slack at 80 MHz after placement, slow corner | 0 or more | -1.087 ns on 35 endpoints, -23.105 ns total (missed); the predictive chain passes | `make place` |
-| recovery and removal slack after placement | 0 or more | recovery +4.994 ns; no removal check fails | `make place` |
-| reset assertion to `mem_req_o` and the other port outputs, maximum and minimum delay | met | -0.190 ns at the maximum delay to the `mem_req_o` valid bit and -0.162 ns to its write bit (missed); met at every other output, worst +2.507 ns at the maximum (`out_vsync_o`) and +1.937 ns at the minimum (`out_de_o`) | `make place` |
-| full design synthesized and timed | done | 709,904 cells (49,434 flip-flops, 6 SRAM macros), 8.71 mm2 | `make synth` |
-| every logic path in a unit routed at 12.5 ns, no DRC, no negative setup or hold slack at both corners | every module | 2 of 13 runs pass (the 8-bit nearest-centroid group, `gfbc_palette_init`); `gfbc_predict_channel`, `gfbc_decoder`, `gfbc_centroid_divider`, the 12-bit nearest-centroid group (stopped in detailed routing after 169 minutes) not finished; 7 not run (missed) | `make pnr` |
+| setup slack at 80 MHz after placement, slow corner | 0 or more | -1.641 ns on 9 endpoints, -4.787 ns total (missed) | `make place` |
+| recovery and removal slack after placement | 0 or more | recovery +5.177 ns; REMOVALFIG | `make place` |
+| reset assertion to `mem_req_o` and the other port outputs, maximum and minimum delay | met | met at every output, worst +1.298 ns at the maximum delay (`irq_o`) and +2.243 ns at the minimum (`out_de_o`), +2.337 ns and +2.438 ns to `mem_req_o` | `make place` |
+| full design synthesized and timed | done | 719,095 cells (49,526 flip-flops, 6 SRAM macros), 8.80 mm2 | `make synth` |
+| every logic path in a unit routed at 12.5 ns, no DRC, no negative setup or hold slack at both corners | every module | PNRFIG | `make pnr` |
 | synthesized netlist from an unknown state, one top-level case, control outputs known after reset | pass | passes `gls_reset_ready`: 10 writes, 20 reads and 56 scan beats bit-exact over two frames, control outputs known for 896 clocks after reset | `make gls` |
-| `.ci/run` on a clean clone with an empty HOME | at most 20 minutes on 8 cores, within 120 on 2 | passes on a clean clone with an empty HOME, 723 checks, in 44 minutes on 8 cores shared with three unit layout runs; no run on an unloaded machine or on 2 cores (see known issues) | `.ci/run` |
+| `.ci/run` on a clean clone with an empty HOME | at most 20 minutes on 8 cores, within 120 on 2 | CIFIG | `.ci/run` |
 
 The 2080x1235 timing at four pixels per clock takes 8.03 ms per frame on the
 80 MHz clock (124.6 Hz), so the scanout case is slightly harder than 120 Hz.
@@ -160,18 +160,18 @@ The 2080x1235 timing at four pixels per clock takes 8.03 ms per frame on the
 
 | item | reason |
 |---|---|
-| Timing at 80 MHz after placement | The default build misses 80 MHz after placement by 1.087 ns on 35 endpoints, with -23.105 ns of total negative slack. The predictive chain no longer fails. 14 endpoints are in the decoder's row cache (`count_q`, `base_q`, `taken_q`) behind `u_decoder.line_q`, whose worst path has 19 logic cells (5.28 ns) and 9 buffers (7.61 ns). 16 are the arbiter's `slot_q` behind `mem_rsp_i.ready` (-0.707 ns), a port input with 3.75 ns of input delay that reaches 321 flops, and 5 are row cache macro address pins. This is the third measured placement after -1.078 ns and -1.568 ns on earlier RTL. `make place` runs no timing repair and no timing-driven placement. |
-| Reset assertion to `mem_req_o` | `rst_ni` falling reaches the `mem_req_o` valid and write bits 0.190 ns and 0.162 ns too late for the maximum delay. Release 1.0 met it with +2.717 ns. Since then the `keep` attribute gives each unit a reset stage flop of its own on `rst_ni`, placed with its unit, and the path has not been analysed further. Every other port output meets both delays. |
-| Layout not complete | `make pnr` on the current RTL passed the 8-bit nearest-centroid group, `gfbc_palette_init`, with no DRC and no negative setup or hold slack at either corner. Stopped: the 12-bit nearest-centroid group (stopped in detailed routing after 169 minutes), which had 9,359 router violations left after three iterations. Still running when this was written, and so without a figure: `gfbc_predict_channel`, `gfbc_decoder`, `gfbc_centroid_divider`. Not run for lack of time: `gfbc_cluster_update`, `gfbc_arbiter`, `gfbc_assembler`, `gfbc_control`, `gfbc_palette_result`, `gfbc_packer`, `gfbc_block_relay`. The runs shared the machine with the simulations of this release, on two or three cores each, and took two to three hours each. |
-| Paths between units | A unit run times the paths inside its module and treats its ports against the port budgets. The adder of the three channel errors in `gfbc_predict`, the glue of `gfbc_palette` and `gfbc_top`, and the paths between the sub-modules of the Lloyd and final stages are timed by `make place` only, with no routed run. |
+| Timing at 80 MHz after placement | The default build misses 80 MHz after placement by 1.641 ns on 9 endpoints, -4.787 ns in total. 4 are the top bits of the half-block error in `gfbc_palette_result` behind `second_pair_q` of the final nearest-centroid search, 24 logic cells and 3 buffers across the two sub-modules of the final stage, which need a second clock for the error sum. 5 are `block_o` of the assembler behind a line buffer macro read (6.50 ns access) and 9 wire buffers, which need the macro output registered beside the macro. This is the second placement measured since release 1.0 (-1.087 ns on 35 endpoints of the decoder and arbiter, fixed in this release) and the fourth in all. `make place` runs no timing repair and no timing-driven placement. |
+| Layout not complete | LAYOUTKI |
+| Paths between units | A unit run times the paths inside its module and treats its ports against the port budgets. The adder of the three channel errors in `gfbc_predict`, the glue of `gfbc_palette` and `gfbc_top`, and the paths between the sub-modules of the Lloyd and final stages are timed by `make place` only, with no routed run, and one of them fails there (above). |
 | 8-bit palette error | The rounded 8-bit palette that the decoder shows is within 10 % of kmeans2 on 91.84 % of palette blocks, under the 95 % target. The last 8.4 centroids of the Lloyd stages meet it at 99.91 %. |
 | Low-PSNR blocks | The fine noise texture is at 27.8 dB and antialiased text on a flat background at 35.3 to 35.5 dB, and 31,949 blocks of the set are under 30 dB. Every antialiased text block is written in palette mode. `make quality` prints the list. |
 | Waived planted fault | Row m12 is equivalent in the integrated design by argument, not proved with eqy. `make mutants`, which also runs waived rows, ends with that one failure. |
+| Merged flop copies | Yosys merges copies of a flop that are bits of one register or of an unpacked array in one process, even with `keep`. The copies of the reprojection engine were split into processes of their own for that reason. The codec's copies were not surveyed for it. |
 | Gate-level run | `make gls` runs the synthesis netlist, not a routed one, at zero delay. Only one write meets a clock of ready low besides the write held for the reset, because the encoder latency sets which writes do. |
 | Row cache proof scope | The `decoder_cache` proof takes the decoder's handover and release decisions as given, so faults in them (a complete row counted incomplete, a bank released one line or one clock early) pass it. Applied to copies, the decoder testbench and the cases `odd_height`, `one_color` and `one_beat_lines` catch all three. |
 | Reset stage in the unit testbenches | A reset stage that powers up at 0 in simulation clears its unit only at the first clock edge, because the simulator sees no falling edge, where silicon clears on the level. The top-level testbench holds every stage output high for the first half nanosecond so that the fall clears the unit. The unit testbenches do not, and start their checks after that edge. |
 | Conditions no case shows | The frame counters are shown past 16 bits but not wrapping at 32 bits, which takes 2^32 frames. A scan VSYNC in the middle of a row fetch with reads of the old row still to come, and read data in the clock of an underrun handover, are not aimed at by any case. `doc/test_plan.rst` lists them under Gaps. |
-| CI time | `.ci/run` took 2,655 s (44 minutes) on a clean clone with 8 cores, while three unit layout runs shared the machine and, for its first 20 minutes, a second run of `.ci/run` was pinned to two of the cores until it was stopped. So the target of 20 minutes on 8 cores is neither shown nor disproved, and no run on 2 cores has finished. The 22 reprojection planted faults, each building the reprojection testbench at `-O0`, are the largest added cost. |
+| CI time | CIKI |
 
 ## Reprojection engine
 
@@ -230,30 +230,35 @@ is `sw/gfbc_reproject_regs.h`. `gfbc_reproject` has one value parameter,
 
 ### Reprojection engine figures
 
-The block is built and tested at the top level on every unit. Its formal
-proofs, coverage closure and layout are not done yet (see below). Each
-figure names the make target that measured it.
+The block is built and tested at the top level on every unit, with formal
+proofs, coverage, planted faults and a gate-level run. Its placement and
+routed unit runs are not done yet (see below). Each figure names the make
+target that measured it.
 
 | target | required | measured | make target |
 |---|---|---|---|
 | PIXELS_PER_CLK pixels a clock in and out, no backpressure, full 1920x1200 frames at the geometry limits in 2080x1235 timing (520-clock lines) and in 120 Hz timing (539- and 540-clock lines), no LATE, every pixel bit-exact | pass | both pass, 2,304,000 pixels each, no status bit set | `make case-rp-full_1920_2080x1235`, `make case-rp-full_1920_120hz` |
 | output timing equal to the input timing replayed LineDelay lines and 64 clocks later | every clock | checked every clock of every case | `make test-reproject` |
-| every source coordinate within 1/16 pixel of a double-precision evaluation of the same offsets and coefficients | at most 0.0625 pixel | 0.0184 pixel, the largest over 104 enabled frames of 39 cases | `make test-reproject` (model self-test) |
-| every output pixel bit-exact to the model | all cases | 39 of 39 cases on four builds | `make test-reproject` |
+| every source coordinate within 1/16 pixel of a double-precision evaluation of the same offsets and coefficients | at most 0.0625 pixel | 0.0184 pixel, the largest over 138 enabled frames of 55 cases | `make test-reproject` (model self-test) |
+| every output pixel bit-exact to the model | all cases | 55 of 55 cases on four builds | `make test-reproject` |
+| no forced ring write in an output frame within the geometry limits | never | none in any case, checked every clock by the testbench's monitor; `forced_write_recovery` forces writes past the limits and is exact in the frames after | `make test-reproject` |
 | bank load at the geometry limits | at most 0.875 of the clocks | 0.875, proved in the specification (Schedule proofs) | (proof) |
 | builds: PIXELS_PER_CLK 2 and 4, ring lines 16, 32 and 64, widths 720, 1920 and 2560, heights up to 1600 | tested | four builds cover every value | `make test-reproject` |
-| line ring and window fetch alone, within and past the limits | pass | 8 of 8 runs, no forced write and no LATE within the limits | `make test-ring-fetch` |
-| planted faults | 30, at most 2 waived | 22 killed and run in CI, 7 survived and 1 timed out (none waived, listed below) | `make mutants-ci` |
-| default build synthesized and timed before placement | done | 528,277 cells, 46,540 flip-flops, 40 SRAM macros, 14.47 mm2; worst register-to-register path 5.29 ns with high-fanout nets taken as buffered | `make synth SYN_TOP=gfbc_reproject` |
+| line ring and window fetch alone, within and past the limits | pass | 10 of 10 runs on five builds, ring 64 at width 2560 with 1920-pixel frames included, no forced write and no LATE within the limits | `make test-ring-fetch` |
+| formal proofs, and the same properties as SVA in Verilator | all pass | 6 of 6 unbounded (abc pdr) with every cover reached, 3 of 3 SVA seeds; ring ownership not proved (see below) | `make formal` |
+| RTL line and branch coverage, test plan cover points | 90 %, all | 99.2 % of lines, 98.1 % of branches, 62 of 62 cover points | `make coverage` |
+| planted faults | 30, at most 2 waived | 29 killed and run in CI, 1 waived with an eqy proof (r03) | `make mutants-ci` |
+| synthesized netlist from an unknown state, control outputs known after reset | pass | passes `gls_commit_reset`: 29 output lines bit-exact with a vertex table, a pose COMMIT and a reset in mid-frame, control outputs known in every clock from the fall of reset | `make gls SYN_TOP=gfbc_reproject` |
+| default build synthesized, cells and flip-flops of every unit | done | 516,295 cells, 42,319 flip-flops, 40 SRAM macros, 14.11 mm2 (528,277 cells and 46,540 flip-flops at the first synthesis); every unit in `doc/synthesis.rst` | `make synth SYN_TOP=gfbc_reproject` |
 
 ### Reprojection engine known issues
 
 | item | reason |
 |---|---|
-| Planted faults not killed | `r03`, `r06`, `r08`, `r11`, `r14`, `r22` and `r25` survive their cases and `r01` hangs the simulation at time 0, which only a wall-clock limit ends. `dv/mutants/README.rst` argues why each of the seven survivors changes nothing that the ports show. None is proved with eqy, none is waived, and none runs in CI. |
-| Formal proofs, coverage and layout | Ring ownership, slot presence and the write buffer are checked by assertions in simulation only. No SymbiYosys proof, coverage measurement or placement of the block has been run. |
+| Placement and routed units | The engine has not been placed, and no unit of it has been routed. |
+| Frame start load | `frame_start` of the timing unit drives 255 loads in the control unit. Copies need a wider port on the control unit, whose formal harnesses connect that port. Every other flop of the engine drives at most 64 loads, reset stages and SRAM buses aside (Yosys, flattened). |
+| Ring ownership proof | No SymbiYosys proof covers ring ownership or the schedule (read deadlines, read after write), because they hold only through the timing unit's replay and the bank budget of the geometry limits, and the shortest trace to a drawn line is over 500 clocks. The ring's ownership assertions check them in every case. The slot proof assumes that each slot update takes the word its own read returned, which `tb_formal_rp` and the cases check every clock. |
 | LATE outside the limits | The model does not predict LATE, so a frame with a line past the geometry limits is checked for its timing, RANGE, WINDOW and counters but not for its pixels. |
-| Forced write within the limits | No RTL assertion can know the geometry limits, so only `make test-ring-fetch` checks that no write is forced within them. The top-level cases check it only through exact pixels and no LATE. |
-| Repeated carry-save code | The carry-save reduction and the segmented adder are written out in the reciprocal and the transform, and another reduction in the coordinate unit and the filter, instead of one shared function. |
-| Filter select load | Each tap record bit of the fetch drives 514 loads in the filter's selects, left to buffering in placement. |
-| Conditions no case shows | The shortest line (64 clocks), the shortest front porch and the shortest vertical blanking are not run exactly, nor CTRL or FILL written in the output VSYNC clock, an input and an output VSYNC in one clock, COMMIT at the start of vertex row 1, or a MESH_DATA read that meets a reset. The unit testbench runs frames of at most 352 pixels and no ring of 64 lines. `doc/test_plan.rst` lists these under Gaps. |
+| Ownership checks after a late row count | A frame with no or one blank line before VSYNC has its row count checked at the next VSYNC edge, so its geometry error marks the next frame, and the ring and transform ownership assertions are off for that frame although it keeps the rules. GEOMETRY itself comes within the bound of the specification. The rules-kept flag of the transform starts is also low in the first clock after reset with no error marked. |
+| Coverage of the arithmetic package | Verilator gives `gfbc_reproject_arith_pkg.sv` no coverage points, so its functions are not in the coverage figures. Lines with a `return` inside an `if` or `case` item are never counted by Verilator 5.052. |
+| Conditions no case shows | The shortest vertical blanking is run at widths up to 832 at PPC 4 only, line offsets of 8191 and more and RANGE_COUNT at 0xFFFFFFFF are not reached, and only one case runs four-state, at gate level. `doc/test_plan.rst` lists these under Gaps. |
