@@ -103,7 +103,8 @@ Results
      - +3.857 ns
      - ``make place``
    * - minimum-delay checks failing before clock tree synthesis
-     - MINSPLIT
+     - 216, 184 of them hold at SRAM pins and 32 at data bits of
+       ``mem_req_o`` (worst -0.037 ns), none a removal check
      - 27, all hold at SRAM pins
      - ``make place``
    * - reset assertion to the port outputs, worst maximum and minimum
@@ -258,8 +259,12 @@ across their ports, so the sum differs from the flat netlist above.
      - 42,756
      - 40
 
-``make gls SYN_TOP=gfbc_reproject`` on the netlist of the current RTL:
-GLSRP. Placement and routing of the engine have not been run.
+``make gls SYN_TOP=gfbc_reproject`` passes on the netlist of the current
+RTL: 29 output lines (9,112 pixels) bit-exact through a pose COMMIT and a
+reset in mid-frame, 120 APB transfers, ``irq_o`` in every clock, and the
+control outputs known in every clock from the fall of reset. It took 59 s to
+compile and 1,173 s to run on the shared machine. Placement and routing of
+the engine have not been run.
 
 Units
 -----
@@ -279,6 +284,14 @@ script prints one line per unit and fails the unit on any of these:
 Up to three units run side by side (``PNR_LANES``, 1 to 3), the largest
 first, and share the cores, because three runs of 30,000 cells fill the
 memory of a 24 GB machine.
+
+Every unit is placed at 40 % core utilization and a placement density of
+0.60, with two exceptions in ``syn/config.mk``. ``gfbc_block_relay`` at its
+one-bit default has 5 cells, and a core sized from the utilization is too
+narrow for the power straps, so it gets a fixed core of 120 um. The
+nearest-centroid search is placed at 30 % and 0.45, because its distance and
+compare logic left thousands of detailed routing violations on Metal2 at
+the default, with global routing using less than a fifth of each layer.
 
 .. list-table:: Modules and the runs that cover them
    :header-rows: 1

@@ -144,7 +144,7 @@ targets are missed and listed under known issues.
 | formal proofs, and the same properties as SVA in Verilator | all pass | 7 of 7 unbounded (abc pdr) with every cover reached, 3 of 3 SVA seeds | `make formal` |
 | planted faults | 30, at most 2 waived | 29 killed, 1 waived (m12) | `make mutants-ci` |
 | setup slack at 80 MHz after placement, slow corner | 0 or more | -1.641 ns on 9 endpoints, -4.787 ns total (missed) | `make place` |
-| recovery and removal slack after placement | 0 or more | recovery +5.177 ns; REMOVALFIG | `make place` |
+| recovery and removal slack after placement | 0 or more | recovery +5.177 ns; no removal check fails | `make place` |
 | reset assertion to `mem_req_o` and the other port outputs, maximum and minimum delay | met | met at every output, worst +1.298 ns at the maximum delay (`irq_o`) and +2.243 ns at the minimum (`out_de_o`), +2.337 ns and +2.438 ns to `mem_req_o` | `make place` |
 | full design synthesized and timed | done | 719,095 cells (49,526 flip-flops, 6 SRAM macros), 8.80 mm2 | `make synth` |
 | every logic path in a unit routed at 12.5 ns, no DRC, no negative setup or hold slack at both corners | every module | PNRFIG | `make pnr` |
