@@ -350,9 +350,11 @@ setup slack at the slow corner.
 Results
 ~~~~~~~
 
-The runs below were taken on the current RTL, three at a time on a machine
-shared with simulations, each on two or three cores. The table gives every
-run of the list and what became of it.
+The runs below were taken on the RTL of this release, up to three at a time
+on a machine shared with simulations, each on two cores. The runs of the
+8-bit nearest-centroid group and ``gfbc_palette_init`` were taken before,
+on the same RTL of those modules. The table gives every run of the list and
+what became of it.
 
 .. list-table:: Unit runs at 12.5 ns (make pnr)
    :header-rows: 1
@@ -368,77 +370,89 @@ run of the list and what became of it.
      - -
      - -
      - -
-     - stopped in detailed routing after 169 minutes, 9,359 violations
-       left after three iterations
+     - stopped in detailed routing, 6,860 violations left after two iterations at 30 % and 0.45 (9,359 after three at 40 % and 0.60 in the run before)
    * - ``gfbc_predict_channel``
      - 18,231
      - -
      - -
      - -
-     - still running when this was written
+     - not finished: in detailed routing at the end of this release's work, 6,229 violations left after three iterations (13,505 after the first)
    * - ``gfbc_nearest_centroid`` (``CoordWidth 8 Points 2 PointGroups 1``)
      - 10,625
      - yes, 0
      - 4.592, 7.418
      - 0.920, 0.191
-     - pass (151 min)
+     - pass (151 min, run before)
+   * - ``gfbc_centroid_divider``
+     - 9,773
+     - yes, 0
+     - 1.186, 5.593
+     - 0.835, 0.248
+     - pass (86 min)
    * - ``gfbc_palette_init``
      - 9,582
      - yes, 0
      - 2.150, 5.953
      - 0.796, 0.204
-     - pass (180 min)
-   * - ``gfbc_cluster_update``
-     - -
-     - -
-     - -
-     - -
-     - not run for lack of time
+     - pass (180 min, run before)
    * - ``gfbc_decoder``
-     - 9,164
+     - 9,249
      - -
      - -
      - -
-     - still running when this was written
-   * - ``gfbc_centroid_divider``
-     - 9,773
-     - -
-     - -
-     - -
-     - still running when this was written
+     - not finished: twice stopped by the global router (GRT-0183, heap underflow in 3D maze routing) in the repair after global routing; a third run without that repair was still in progress at the end of this release's work
    * - ``gfbc_arbiter``
-     - -
-     - -
-     - -
-     - -
-     - not run for lack of time
+     - 9,078
+     - yes, 0
+     - 2.285, 3.734
+     - 0.849, 0.276
+     - pass (67 min)
+   * - ``gfbc_cluster_update``
+     - 8,704
+     - yes, 0
+     - 1.923, 5.954
+     - 0.889, 0.239
+     - pass (81 min)
    * - ``gfbc_assembler``
+     - 6,261
      - -
      - -
      - -
-     - -
-     - not run for lack of time
-   * - ``gfbc_control``
-     - -
-     - -
-     - -
-     - -
-     - not run for lack of time
+     - not finished: in global routing at the end of this release's work
    * - ``gfbc_palette_result``
-     - -
-     - -
-     - -
-     - -
-     - not run for lack of time
+     - 2,979
+     - yes, 0
+     - 1.532, 3.443
+     - 0.619, 0.345
+     - pass (30 min)
+   * - ``gfbc_control``
+     - 1,837
+     - yes, 0
+     - 2.132, 5.936
+     - 0.596, 0.311
+     - pass (28 min)
    * - ``gfbc_packer``
-     - -
-     - -
-     - -
-     - -
-     - not run for lack of time
+     - 662
+     - yes, 0
+     - 5.965, 7.468
+     - 0.551, 0.366
+     - pass (17 min)
    * - ``gfbc_block_relay``
-     - -
-     - -
-     - -
-     - -
-     - not run for lack of time
+     - 5
+     - yes, 0
+     - 6.078, 7.514
+     - 0.895, 0.500
+     - pass (2 min, fixed core)
+
+Nine of the thirteen runs pass. The two largest units, the 12-bit
+nearest-centroid group and one channel of the DPCM chain, are dense adder and
+compare logic. Both leave thousands of detailed routing violations, nearly all
+spacing and shorts on Metal2, while global routing uses less than a fifth of
+every layer and reports no overflow, so the router is short of pin access in
+the densest rows rather than of tracks. The 12-bit group was run twice, at
+40 % and 0.60 and then at 30 % and 0.45, and neither run converged. Cell
+padding in detailed placement, or a split of the search into smaller groups,
+would be the next attempt. The decoder run stops in the global router's own
+repair, a tool fault, and the assembler run was still in progress. The glue
+of ``gfbc_top``, ``gfbc_palette`` and ``gfbc_predict`` and the paths between
+the sub-modules of the Lloyd and final stages have no unit run.

@@ -97,7 +97,7 @@ the parts, where a target that fails without a tally counts as one failure.
 | `make coverage` | line, branch and cover-point coverage of the top-level cases, reported for each block on its own lines |
 | `make selftest` | the model's self-test alone |
 | `make quality` | mean PSNR and palette error over the generated image set |
-| `make synth` | Yosys synthesis of the default build onto IHP SG13G2 and unplaced timing at the slow corner, `SYN_TOP=gfbc_reproject` for the reprojection engine (not run in CI) |
+| `make synth` | Yosys synthesis of the default build onto IHP SG13G2 and unplaced timing at the slow corner, `SYN_TOP=gfbc_reproject` for the reprojection engine, `SYNTH_HIERARCHICAL=1` to keep the units apart (not run in CI) |
 | `make place` | placement of the `make synth` netlist and its timing at the slow corner (not run in CI) |
 | `make gls` | the `make synth` netlist in Icarus from an unknown state, through two small frames with ready low one clock in eight and a reset in traffic; `SYN_TOP=gfbc_reproject` runs the engine's netlist through two frames with a vertex table, a pose COMMIT and a reset in mid-frame (not run in CI) |
 | `make pnr` | each unit placed and routed alone, checked at the slow and fast corners (not run in CI) |
@@ -140,16 +140,16 @@ targets are missed and listed under known issues.
 | the five named cases (one color, two converging centroids, window rewritten mid-frame, short final block row, reset while a write is pending) | pass | `one_color`, `centroids_converge`, `window_mid_frame`, `odd_height`, `reset_write_pending` pass | `make test` |
 | PIXELS_PER_CLK 2 and 4, LLOYD_ITERS 1 to 4, MAX_WIDTH 720 to 2560 | tested | eight builds cover every value, and write FIFO depths 4, 8 and 16 | `make test` |
 | lint and elaboration of the default build | clean | Verible parse and format, Verilator `-Wall` and slang `-Wextra` clean; no latch, loop, undriven or multiply driven net | `make lint`, `make elab` |
-| RTL line and branch coverage, test plan cover points | 90 %, all | CODECCOV | `make coverage` |
+| RTL line and branch coverage, test plan cover points | 90 %, all | 99.5 % of lines, 98.3 % of branches, 64 of 64 cover points | `make coverage` |
 | formal proofs, and the same properties as SVA in Verilator | all pass | 7 of 7 unbounded (abc pdr) with every cover reached, 3 of 3 SVA seeds | `make formal` |
 | planted faults | 30, at most 2 waived | 29 killed, 1 waived (m12) | `make mutants-ci` |
 | setup slack at 80 MHz after placement, slow corner | 0 or more | -1.641 ns on 9 endpoints, -4.787 ns total (missed) | `make place` |
 | recovery and removal slack after placement | 0 or more | recovery +5.177 ns; no removal check fails | `make place` |
 | reset assertion to `mem_req_o` and the other port outputs, maximum and minimum delay | met | met at every output, worst +1.298 ns at the maximum delay (`irq_o`) and +2.243 ns at the minimum (`out_de_o`), +2.337 ns and +2.438 ns to `mem_req_o` | `make place` |
 | full design synthesized and timed | done | 719,095 cells (49,526 flip-flops, 6 SRAM macros), 8.80 mm2 | `make synth` |
-| every logic path in a unit routed at 12.5 ns, no DRC, no negative setup or hold slack at both corners | every module | PNRFIG | `make pnr` |
+| every logic path in a unit routed at 12.5 ns, no DRC, no negative setup or hold slack at both corners | every module | 9 of 13 runs pass, all but four: the 12-bit nearest-centroid group does not finish detailed routing in two attempts and one DPCM channel had 6,229 violations left when last read; the decoder run is stopped twice by a global router fault and the assembler run was not finished (missed) | `make pnr` |
 | synthesized netlist from an unknown state, one top-level case, control outputs known after reset | pass | passes `gls_reset_ready`: 10 writes, 20 reads and 56 scan beats bit-exact over two frames, control outputs known for 896 clocks after reset | `make gls` |
-| `.ci/run` on a clean clone with an empty HOME | at most 20 minutes on 8 cores, within 120 on 2 | CIFIG | `.ci/run` |
+| `.ci/run` on a clean clone with an empty HOME | at most 20 minutes on 8 cores, within 120 on 2 | passes on a clean clone with an empty HOME, 757 checks, in 729 s (12.2 minutes) on 8 cores with nothing else running; 2,755 s (46 minutes) with `taskset -c 0,1` and two jobs | `.ci/run` |
 
 The 2080x1235 timing at four pixels per clock takes 8.03 ms per frame on the
 80 MHz clock (124.6 Hz), so the scanout case is slightly harder than 120 Hz.
@@ -161,7 +161,7 @@ The 2080x1235 timing at four pixels per clock takes 8.03 ms per frame on the
 | item | reason |
 |---|---|
 | Timing at 80 MHz after placement | The default build misses 80 MHz after placement by 1.641 ns on 9 endpoints, -4.787 ns in total. 4 are the top bits of the half-block error in `gfbc_palette_result` behind `second_pair_q` of the final nearest-centroid search, 24 logic cells and 3 buffers across the two sub-modules of the final stage, which need a second clock for the error sum. 5 are `block_o` of the assembler behind a line buffer macro read (6.50 ns access) and 9 wire buffers, which need the macro output registered beside the macro. This is the second placement measured since release 1.0 (-1.087 ns on 35 endpoints of the decoder and arbiter, fixed in this release) and the fourth in all. `make place` runs no timing repair and no timing-driven placement. |
-| Layout not complete | LAYOUTKI |
+| Layout not complete | `make pnr` passes 9 of the 13 runs of its list with no DRC and no negative setup or hold slack at either corner. The 12-bit nearest-centroid group and one channel of the DPCM chain, dense adder and compare logic, leave thousands of Metal2 spacing and short violations in detailed routing while global routing has no overflow. The 12-bit group did not converge in two attempts (6,860 violations left in the second, at a lower utilization and density). The decoder run is stopped in the global router's repair by a tool fault (GRT-0183), and its run without that repair and the assembler run had no figure when this was written. `doc/synthesis.rst` gives each run. |
 | Paths between units | A unit run times the paths inside its module and treats its ports against the port budgets. The adder of the three channel errors in `gfbc_predict`, the glue of `gfbc_palette` and `gfbc_top`, and the paths between the sub-modules of the Lloyd and final stages are timed by `make place` only, with no routed run, and one of them fails there (above). |
 | 8-bit palette error | The rounded 8-bit palette that the decoder shows is within 10 % of kmeans2 on 91.84 % of palette blocks, under the 95 % target. The last 8.4 centroids of the Lloyd stages meet it at 99.91 %. |
 | Low-PSNR blocks | The fine noise texture is at 27.8 dB and antialiased text on a flat background at 35.3 to 35.5 dB, and 31,949 blocks of the set are under 30 dB. Every antialiased text block is written in palette mode. `make quality` prints the list. |
@@ -171,7 +171,7 @@ The 2080x1235 timing at four pixels per clock takes 8.03 ms per frame on the
 | Row cache proof scope | The `decoder_cache` proof takes the decoder's handover and release decisions as given, so faults in them (a complete row counted incomplete, a bank released one line or one clock early) pass it. Applied to copies, the decoder testbench and the cases `odd_height`, `one_color` and `one_beat_lines` catch all three. |
 | Reset stage in the unit testbenches | A reset stage that powers up at 0 in simulation clears its unit only at the first clock edge, because the simulator sees no falling edge, where silicon clears on the level. The top-level testbench holds every stage output high for the first half nanosecond so that the fall clears the unit. The unit testbenches do not, and start their checks after that edge. |
 | Conditions no case shows | The frame counters are shown past 16 bits but not wrapping at 32 bits, which takes 2^32 frames. A scan VSYNC in the middle of a row fetch with reads of the old row still to come, and read data in the clock of an underrun handover, are not aimed at by any case. `doc/test_plan.rst` lists them under Gaps. |
-| CI time | CIKI |
+| CI time on 2 cores | The 2-core run was made on an earlier commit of this release, on which four of the engine's proofs and its SVA harness failed to elaborate after a change to the fetch and ring, so their solver time (under two minutes on one core) is missing from the 2,755 s. The 8-core run of 729 s is on the released RTL. |
 
 ## Reprojection engine
 
