@@ -376,7 +376,7 @@ what became of it.
      - -
      - -
      - -
-     - not finished: in detailed routing at the end of this release's work, 6,229 violations left after three iterations (13,505 after the first)
+     - not finished: in detailed routing at the end of this release's work, 6,169 violations left after four iterations (13,505 after the first)
    * - ``gfbc_nearest_centroid`` (``CoordWidth 8 Points 2 PointGroups 1``)
      - 10,625
      - yes, 0
@@ -400,7 +400,7 @@ what became of it.
      - -
      - -
      - -
-     - not finished: twice stopped by the global router (GRT-0183, heap underflow in 3D maze routing) in the repair after global routing; a third run without that repair was still in progress at the end of this release's work
+     - not finished: twice stopped by the global router (GRT-0183, heap underflow in 3D maze routing) in the repair after global routing; a third run with that repair skipped stopped in the hold repair of ``syn/grt_repair.tcl`` (EST-0104, inconsistent parasitics state), and the setting was taken back
    * - ``gfbc_arbiter``
      - 9,078
      - yes, 0
@@ -418,7 +418,7 @@ what became of it.
      - -
      - -
      - -
-     - not finished: in global routing at the end of this release's work
+     - not finished: in detailed routing at the end of this release's work, 2,175 violations left after three iterations
    * - ``gfbc_palette_result``
      - 2,979
      - yes, 0
@@ -453,6 +453,6 @@ the densest rows rather than of tracks. The 12-bit group was run twice, at
 40 % and 0.60 and then at 30 % and 0.45, and neither run converged. Cell
 padding in detailed placement, or a split of the search into smaller groups,
 would be the next attempt. The decoder run stops in the global router's own
-repair, a tool fault, and the assembler run was still in progress. The glue
+repair, a tool fault, and the assembler run was still in detailed routing. The glue
 of ``gfbc_top``, ``gfbc_palette`` and ``gfbc_predict`` and the paths between
 the sub-modules of the Lloyd and final stages have no unit run.

@@ -85,10 +85,3 @@ export POST_GLOBAL_ROUTE_TCL = $(GFBC_SYN_DIR)/grt_repair.tcl
 export GFBC_HOLD_BUFFER_PERCENT = 60
 export GFBC_ROUTE_HOLD_MARGIN = 0.4
 endif
-
-# The global router stops with GRT-0183 (heap underflow in 3D maze routing) in the repair
-# after global routing of the decoder, so that repair is skipped there. Hold is still
-# repaired after global routing, and the routed checks at both corners are unchanged.
-ifeq ($(GFBC_UNIT),gfbc_decoder)
-export SKIP_INCREMENTAL_REPAIR = 1
-endif
