@@ -124,8 +124,9 @@ alone, keeps a reset tree for every unit, registers the decoder's row
 handover and release conditions a clock ahead, keeps `mem_rsp_i.ready` to a
 select in the arbiter, and shares one set of case runs between test and
 coverage in CI. The table puts each of the requirements' targets beside the
-figure measured on this release and the make target that measured it. Two
-targets are missed and listed under known issues.
+figure measured on this release and the make target that measured it. Three
+targets are missed, the 8-bit palette figure, 80 MHz after placement and the
+routed unit list, and each is listed under known issues.
 
 | requirement | target | measured | make target |
 |---|---|---|---|
