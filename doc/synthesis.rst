@@ -373,10 +373,10 @@ what became of it.
      - stopped in detailed routing, 6,860 violations left after two iterations at 30 % and 0.45 (9,359 after three at 40 % and 0.60 in the run before)
    * - ``gfbc_predict_channel``
      - 18,231
-     - -
-     - -
-     - -
-     - not finished: in detailed routing at the end of this release's work, 6,169 violations left after four iterations (13,505 after the first)
+     - yes, 0
+     - 3.818, 7.730
+     - 0.983, 0.292
+     - pass (102 min, 13,505 detailed routing violations after the first iteration, none after the eighth)
    * - ``gfbc_nearest_centroid`` (``CoordWidth 8 Points 2 PointGroups 1``)
      - 10,625
      - yes, 0
@@ -444,15 +444,15 @@ what became of it.
      - 0.895, 0.500
      - pass (2 min, fixed core)
 
-Nine of the thirteen runs pass. The two largest units, the 12-bit
+Ten of the thirteen runs pass. The two largest units, the 12-bit
 nearest-centroid group and one channel of the DPCM chain, are dense adder and
-compare logic. Both leave thousands of detailed routing violations, nearly all
-spacing and shorts on Metal2, while global routing uses less than a fifth of
-every layer and reports no overflow, so the router is short of pin access in
-the densest rows rather than of tracks. The 12-bit group was run twice, at
-40 % and 0.60 and then at 30 % and 0.45, and neither run converged. Cell
-padding in detailed placement, or a split of the search into smaller groups,
-would be the next attempt. The decoder run stops in the global router's own
+compare logic. Both start detailed routing with thousands of violations,
+nearly all spacing and shorts on Metal2, while global routing uses less than
+a fifth of every layer and reports no overflow. The DPCM channel converged
+to none by the eighth iteration. The 12-bit group was run twice, at 40 % and
+0.60 and then at 30 % and 0.45, and neither run had converged when it was
+stopped, the second for lack of machine time with 6,860 violations left after
+two iterations. The decoder run stops in the global router's own
 repair, a tool fault, and the assembler run was still in detailed routing. The glue
 of ``gfbc_top``, ``gfbc_palette`` and ``gfbc_predict`` and the paths between
 the sub-modules of the Lloyd and final stages have no unit run.
