@@ -415,10 +415,10 @@ what became of it.
      - pass (81 min)
    * - ``gfbc_assembler``
      - 6,261
-     - -
-     - -
-     - -
-     - not finished: in detailed routing at the end of this release's work, 2,175 violations left after three iterations
+     - yes, 0
+     - 2.715, 6.289
+     - 0.573, 0.121
+     - pass (46 min)
    * - ``gfbc_palette_result``
      - 2,979
      - yes, 0
@@ -444,7 +444,7 @@ what became of it.
      - 0.895, 0.500
      - pass (2 min, fixed core)
 
-Ten of the thirteen runs pass. The two largest units, the 12-bit
+Eleven of the thirteen runs pass. The two largest units, the 12-bit
 nearest-centroid group and one channel of the DPCM chain, are dense adder and
 compare logic. Both start detailed routing with thousands of violations,
 nearly all spacing and shorts on Metal2, while global routing uses less than
@@ -453,6 +453,6 @@ to none by the eighth iteration. The 12-bit group was run twice, at 40 % and
 0.60 and then at 30 % and 0.45, and neither run had converged when it was
 stopped, the second for lack of machine time with 6,860 violations left after
 two iterations. The decoder run stops in the global router's own
-repair, a tool fault, and the assembler run was still in detailed routing. The glue
+repair, a tool fault. The glue
 of ``gfbc_top``, ``gfbc_palette`` and ``gfbc_predict`` and the paths between
 the sub-modules of the Lloyd and final stages have no unit run.
