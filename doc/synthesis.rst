@@ -367,10 +367,10 @@ what became of it.
      - verdict
    * - ``gfbc_nearest_centroid`` (``Points 2 PointGroups 1``)
      - 22,599
-     - -
-     - -
-     - -
-     - stopped in detailed routing, 6,860 violations left after two iterations at 30 % and 0.45 (9,359 after three at 40 % and 0.60 in the run before)
+     - yes, 0
+     - 4.477, 7.468
+     - 0.828, 0.116
+     - pass at 30 % and 0.45 (15,366 detailed routing violations after the first iteration, none after the sixth; stopped in detailed routing at 40 % and 0.60 in the run before)
    * - ``gfbc_predict_channel``
      - 18,231
      - yes, 0
@@ -444,15 +444,13 @@ what became of it.
      - 0.895, 0.500
      - pass (2 min, fixed core)
 
-Eleven of the thirteen runs pass. The two largest units, the 12-bit
+Twelve of the thirteen runs pass. The two largest units, the 12-bit
 nearest-centroid group and one channel of the DPCM chain, are dense adder and
 compare logic. Both start detailed routing with thousands of violations,
 nearly all spacing and shorts on Metal2, while global routing uses less than
-a fifth of every layer and reports no overflow. The DPCM channel converged
-to none by the eighth iteration. The 12-bit group was run twice, at 40 % and
-0.60 and then at 30 % and 0.45, and neither run had converged when it was
-stopped, the second for lack of machine time with 6,860 violations left after
-two iterations. The decoder run stops in the global router's own
+a fifth of every layer and reports no overflow, and both converge to none
+after five to eight iterations. The earlier run of the 12-bit group at 40 %
+and 0.60 was stopped before it converged. The decoder run stops in the global router's own
 repair, a tool fault. The glue
 of ``gfbc_top``, ``gfbc_palette`` and ``gfbc_predict`` and the paths between
 the sub-modules of the Lloyd and final stages have no unit run.

@@ -148,7 +148,7 @@ routed unit list, and each is listed under known issues.
 | recovery and removal slack after placement | 0 or more | recovery +5.177 ns; no removal check fails | `make place` |
 | reset assertion to `mem_req_o` and the other port outputs, maximum and minimum delay | met | met at every output, worst +1.298 ns at the maximum delay (`irq_o`) and +2.243 ns at the minimum (`out_de_o`), +2.337 ns and +2.438 ns to `mem_req_o` | `make place` |
 | full design synthesized and timed | done | 719,095 cells (49,526 flip-flops, 6 SRAM macros), 8.80 mm2 | `make synth` |
-| every logic path in a unit routed at 12.5 ns, no DRC, no negative setup or hold slack at both corners | every module | 11 of 13 runs pass, all but two: the 12-bit nearest-centroid group does not finish in two attempts, and the decoder run is stopped by global router faults (missed) | `make pnr` |
+| every logic path in a unit routed at 12.5 ns, no DRC, no negative setup or hold slack at both corners | every module | 12 of 13 runs pass; the decoder run is stopped by global router faults (missed) | `make pnr` |
 | synthesized netlist from an unknown state, one top-level case, control outputs known after reset | pass | passes `gls_reset_ready`: 10 writes, 20 reads and 56 scan beats bit-exact over two frames, control outputs known for 896 clocks after reset | `make gls` |
 | `.ci/run` on a clean clone with an empty HOME | at most 20 minutes on 8 cores, within 120 on 2 | passes on a clean clone with an empty HOME, 757 checks, in 729 s (12.2 minutes) on 8 cores with nothing else running; 2,755 s (46 minutes) with `taskset -c 0,1` and two jobs | `.ci/run` |
 
@@ -162,7 +162,7 @@ The 2080x1235 timing at four pixels per clock takes 8.03 ms per frame on the
 | item | reason |
 |---|---|
 | Timing at 80 MHz after placement | The default build misses 80 MHz after placement by 1.641 ns on 9 endpoints, -4.787 ns in total. 4 are the top bits of the half-block error in `gfbc_palette_result` behind `second_pair_q` of the final nearest-centroid search, 24 logic cells and 3 buffers across the two sub-modules of the final stage, which need a second clock for the error sum. 5 are `block_o` of the assembler behind a line buffer macro read (6.50 ns access) and 9 wire buffers, which need the macro output registered beside the macro. This is the second placement measured since release 1.0 (-1.087 ns on 35 endpoints of the decoder and arbiter, fixed in this release) and the fourth in all. `make place` runs no timing repair and no timing-driven placement. |
-| Layout not complete | `make pnr` passes 11 of the 13 runs of its list with no DRC and no negative setup or hold slack at either corner. The 12-bit nearest-centroid group, dense adder and compare logic, leaves thousands of Metal2 spacing and short violations in detailed routing while global routing has no overflow, and did not converge in two attempts (6,860 violations left after two iterations of the second, at a lower utilization and density, when it was stopped). The decoder run is stopped in the global router's repair by a tool fault (GRT-0183), and a run with that repair skipped stopped in the hold repair after global routing (EST-0104). `doc/synthesis.rst` gives each run. |
+| Layout not complete | `make pnr` passes 12 of the 13 runs of its list with no DRC and no negative setup or hold slack at either corner. The decoder run is stopped in the global router's repair by a tool fault (GRT-0183, heap underflow in 3D maze routing) in two runs, and a run with that repair skipped stopped in the hold repair after global routing (EST-0104). `doc/synthesis.rst` gives each run. |
 | Paths between units | A unit run times the paths inside its module and treats its ports against the port budgets. The adder of the three channel errors in `gfbc_predict`, the glue of `gfbc_palette` and `gfbc_top`, and the paths between the sub-modules of the Lloyd and final stages are timed by `make place` only, with no routed run, and one of them fails there (above). |
 | 8-bit palette error | The rounded 8-bit palette that the decoder shows is within 10 % of kmeans2 on 91.84 % of palette blocks, under the 95 % target. The last 8.4 centroids of the Lloyd stages meet it at 99.91 %. |
 | Low-PSNR blocks | The fine noise texture is at 27.8 dB and antialiased text on a flat background at 35.3 to 35.5 dB, and 31,949 blocks of the set are under 30 dB. Every antialiased text block is written in palette mode. `make quality` prints the list. |
