@@ -67,7 +67,10 @@ single sampling edge, is a complete reset.
      - A transfer whose setup phase is in the first clock after reset
        completes without wait states. A transfer whose setup phase was in
        reset completes with PREADY high in the clock after its first access
-       phase outside reset.
+       phase outside reset. A transfer set up before the clock in which
+       ``rst_ni`` falls and not completed before it is abandoned by the reset
+       and completed as one whose setup phase was in reset, on the register
+       values after reset.
    * - memory request
      - ``valid`` is low from the clock in which ``rst_ni`` falls. A request
        withdrawn this way is not a transfer.
@@ -219,8 +222,9 @@ Ports
      - interrupt, level, active high
 
 A pixel is 24 bits with red in bits 23:16, green in 15:8 and blue in 7:0.
-Lane ``l`` of a beat carries the pixel at column ``k * PPC + l`` of the line,
-where ``k`` counts the DE beats of the line from zero.
+Lane ``l`` of a beat carries the pixel at column ``k * PPC + l`` of the line
+and is element ``[l]`` of the port, bits ``24 l + 23 : 24 l``, where ``k``
+counts the DE beats of the line from zero.
 
 Video timing
 ------------
@@ -520,13 +524,19 @@ has not finished then, the remaining reads of that row are abandoned, words not
 yet stored show the fill color on both lines of the row, and one underrun is
 counted. A word is stored when its read data returns on ``mem_rsp_i`` at
 least two clocks before that beat. Data for an abandoned row that returns
-later is dropped.
+later is dropped. Reads of the old frame, or of the abandoned row, can still
+be presented up to two clocks after the scan VSYNC edge or the beat that hands
+the row to the scan, and a presented read is held until taken. Their data is
+dropped.
 
 With ready withheld at most one clock in eight and the input writing at its
 peak rate of one word every 2 clocks, a row is fetched in at most
-``ceil(BPR / 0.375) + 8`` clocks. Row 0 must therefore have that many clocks
-(648 at width 1920) between the scan VSYNC and the first scan DE beat, and
-each later row gets at least two scan lines.
+``ceil(BPR / 0.375) + 8`` clocks, counted to the return of the row's last
+word. Row 0 is counted from the scan VSYNC edge, row 1 from the return of the
+last word of row 0, and a later row from the later of its bank's release and
+the return of the last word of the row before. Row 0 must therefore have that
+many clocks (648 at width 1920) between the scan VSYNC and the first scan DE
+beat, and each later row gets at least two scan lines.
 
 Coherent phase
 ~~~~~~~~~~~~~~
@@ -540,7 +550,7 @@ edge to the first active input line, ``V`` the total number of lines per frame
 and ``D`` the write latency bound plus twice ``write_fifo_depth`` in clocks (96
 at the default build). ``D`` covers the encoding of a block and its wait in the
 write FIFO with ready withheld at most one clock in eight. Scan frame N then
-shows input frame N exactly when scan VSYNC N follows input VSYNC N by at
+shows input frame N bit-exactly if scan VSYNC N follows input VSYNC N by at
 least ``A + 4`` line periods plus ``D`` clocks and by at most ``V - 2`` line
 periods. With lines of 520 clocks this is ``A + 5`` to ``V - 2`` line periods.
 At any other phase every scanned block shows a word that the memory held at
@@ -925,6 +935,23 @@ STATUS bits 0 to 4 are sticky. They are set by an underrun row, a dropped
 word, a geometry error, an input VSYNC and a scan VSYNC respectively, and are
 cleared by writing one. ``irq_o`` is high while any STATUS bit 4:0 is set with
 its IRQ_EN bit.
+
+.. list-table:: When errors are shown
+   :header-rows: 1
+
+   * - event
+     - clock ``t``
+     - STATUS and the counter show it from
+   * - UNDERRUN and UNDERRUNS
+     - the beat that hands the late row to the scan
+     - ``t + 3``
+   * - GEOMETRY
+     - the beat, or the HSYNC or VSYNC edge, that causes the error
+     - ``t + 3``
+   * - OVERRUN and OVERRUNS
+     - the clock in which the memory would have taken the dropped word with
+       ready held high
+     - ``t + 1``
 
 APB
 ~~~

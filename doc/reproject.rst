@@ -150,7 +150,8 @@ Ports
 
 A pixel is 24 bits with red in bits 23:16, green in 15:8 and blue in 7:0.
 Channel 0 is red, 1 green and 2 blue. Lane ``l`` of DE beat ``k`` of a line
-carries column ``X = k * PPC + l``.
+carries column ``X = k * PPC + l`` and is element ``[l]`` of the port, bits
+``24 l + 23 : 24 l``.
 
 Video timing
 ------------
@@ -738,7 +739,8 @@ IRQ_EN, both as in clock ``t``.
      - ``p - 20``
    * - WINDOW and LATE, pixel at the output in clock ``p``
      - ``p - 4``
-   * - OUT_FRAME, OUT_FRAMES, OUT_LINE cleared
+   * - OUT_FRAME, OUT_FRAMES, OUT_LINE cleared, ACTIVE and ACTIVE_BAND of
+       the new frame
      - ``V + 1``
    * - OUT_LINE increment, active output line ``n``
      - ``O(n) + 1``
