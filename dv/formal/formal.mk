@@ -5,7 +5,7 @@ FORMAL_BUILD := $(or $(BUILD),build)/formal
 FORMAL_PROOFS := fifo_order arbiter_request arbiter_write arbiter_drop arbiter_write_bound \
 	arbiter_fetch_bound decoder_cache
 FORMAL_JOBS ?= 3
-FORMAL_SVA_SEEDS := 1 3 4
+FORMAL_SVA_SEEDS := 1 2 3 4 5 6 7 8 9 10 11 12 13 14 15 16
 FORMAL_SOURCES := $(shell cat rtl/common/common.f rtl/arbiter/arbiter.f rtl/decoder/decoder.f) \
 	dv/formal/formal_arbiter_pkg.sv dv/formal/formal_arbiter_env.sv dv/formal/formal_decoder_pkg.sv \
 	$(foreach proof,$(FORMAL_PROOFS),dv/formal/formal_$(proof).sv) dv/formal/tb_formal.sv
@@ -31,12 +31,15 @@ $(FORMAL_TASKS:%=formal-%): formal-%:
 	@TMPDIR=/tmp sby -f -d $(FORMAL_BUILD)/$* dv/formal/$(firstword $(subst -, ,$*)).sby \
 		$(lastword $(subst -, ,$*)) > $(FORMAL_BUILD)/$*.log 2>&1; true
 
-# a failed build leaves no binary, and the SVA runs below report it
+# A failed build leaves no binary, and the SVA runs below report it. MULTIDRIVEN is waived for
+# tb_formal because Verilator counts its force of the harness tokens as a second writer of those
+# registers. make lint and make elab check the RTL for multiple drivers.
 $(FORMAL_BUILD)/sva/Vtb_formal: $(FORMAL_SOURCES)
 	@rm -rf $(@D) && mkdir -p $(@D)
 	@verilator --cc --exe --main --timing --assert --x-initial unique --x-assign unique \
-		--timescale 1ns/1ps -Wno-fatal -O2 --top-module tb_formal --output-groups $(FORMAL_JOBS) \
-		--Mdir $(@D) -o Vtb_formal $(FORMAL_SOURCES) > $(@D)/build.log 2>&1 || true
+		--timescale 1ns/1ps -Wno-fatal -Wno-MULTIDRIVEN -O2 --top-module tb_formal \
+		--output-groups $(FORMAL_JOBS) --Mdir $(@D) -o Vtb_formal $(FORMAL_SOURCES) \
+		> $(@D)/build.log 2>&1 || true
 	@$(MAKE) --no-print-directory -C $(@D) -f Vtb_formal.mk >> $(@D)/build.log 2>&1 || true
 
 $(FORMAL_BUILD)/sva_rp/Vtb_formal_rp: $(FORMAL_RP_SOURCES)
@@ -48,7 +51,8 @@ $(FORMAL_BUILD)/sva_rp/Vtb_formal_rp: $(FORMAL_RP_SOURCES)
 
 # Each proof has a prove task and a cover task, and both must pass. The engine and depth of the
 # prove task are read from its .sby file, so a bounded proof reports its depth. A timeout, an
-# unknown result or a missing status counts as a failure.
+# unknown result or a missing status counts as a failure. A simulation seed passes only with exit
+# code 0, a PASS line and no FAIL, %Error or %Fatal line in its log.
 formal:
 	@rm -rf $(FORMAL_TASKS:%=$(FORMAL_BUILD)/%) $(FORMAL_TASKS:%=$(FORMAL_BUILD)/%.log)
 	@$(MAKE) --no-print-directory -k $(PARALLEL) $(FORMAL_TASKS:%=formal-%) \
@@ -84,10 +88,11 @@ formal:
 		for seed in $(FORMAL_SVA_SEEDS); do \
 			if $(FORMAL_BUILD)/sva/Vtb_formal +seed=$$seed +verilator+rand+reset+2 \
 				+verilator+seed+$$seed > $(FORMAL_BUILD)/sva/seed$$seed.log 2>&1 \
-				&& grep -q '^PASS formal-sva' $(FORMAL_BUILD)/sva/seed$$seed.log; then \
+				&& grep -q '^PASS formal-sva' $(FORMAL_BUILD)/sva/seed$$seed.log \
+				&& ! grep -q -E '%Error|%Fatal|^FAIL' $(FORMAL_BUILD)/sva/seed$$seed.log; then \
 				passed=$$((passed + 1)); echo "PASS formal-sva seed $$seed"; \
 			else failed=$$((failed + 1)); echo "FAIL formal-sva seed $$seed"; \
-				grep -E '%Error|^FAIL' $(FORMAL_BUILD)/sva/seed$$seed.log | head -n 5; fi; \
+				grep -E '%Error|%Fatal|^FAIL' $(FORMAL_BUILD)/sva/seed$$seed.log | head -n 5; fi; \
 		done; \
 	else failed=$$((failed + 1)); echo "FAIL formal-sva: build failed"; \
 		tail -n 20 $(FORMAL_BUILD)/sva/build.log; fi; \
@@ -95,10 +100,11 @@ formal:
 		for seed in $(FORMAL_SVA_SEEDS); do \
 			if $(FORMAL_BUILD)/sva_rp/Vtb_formal_rp +seed=$$seed +verilator+rand+reset+2 \
 				+verilator+seed+$$seed > $(FORMAL_BUILD)/sva_rp/seed$$seed.log 2>&1 \
-				&& grep -q '^PASS formal-sva' $(FORMAL_BUILD)/sva_rp/seed$$seed.log; then \
+				&& grep -q '^PASS formal-sva' $(FORMAL_BUILD)/sva_rp/seed$$seed.log \
+				&& ! grep -q -E '%Error|%Fatal|^FAIL' $(FORMAL_BUILD)/sva_rp/seed$$seed.log; then \
 				passed=$$((passed + 1)); echo "PASS formal-rp-sva seed $$seed"; \
 			else failed=$$((failed + 1)); echo "FAIL formal-rp-sva seed $$seed"; \
-				grep -E '%Error|^FAIL' $(FORMAL_BUILD)/sva_rp/seed$$seed.log | head -n 5; fi; \
+				grep -E '%Error|%Fatal|^FAIL' $(FORMAL_BUILD)/sva_rp/seed$$seed.log | head -n 5; fi; \
 		done; \
 	else failed=$$((failed + 1)); echo "FAIL formal-rp-sva: build failed"; \
 		tail -n 20 $(FORMAL_BUILD)/sva_rp/build.log; fi; \

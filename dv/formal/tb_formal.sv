@@ -325,11 +325,9 @@ module tb_formal;
     fifo_first_sent <= first_sent;
     fifo_second_sent <= second_sent;
     push_data <= fifo_word();
-    if (u_fifo_order.token_first != u_fifo_order.token_second) begin
-      if (!first_sent && $urandom % 16 == 0) push_data <= u_fifo_order.token_first;
-      else if (first_sent && !second_sent && $urandom % 8 == 0)
-        push_data <= u_fifo_order.token_second;
-    end
+    if (!first_sent && $urandom % 16 == 0) push_data <= u_fifo_order.token_first;
+    else if (first_sent && !second_sent && $urandom % 8 == 0)
+      push_data <= u_fifo_order.token_second;
 
     // words from the packer, each token once per episode, with pauses that let fetches finish
     // behind the words already queued
@@ -338,9 +336,7 @@ module tb_formal;
     first_sent = write_first_sent && !restart;
     second_sent = write_second_sent && !restart;
     bound_sent = write_bound_sent && !restart;
-    if (u_write.token_first == u_write.token_second) begin
-      // equal tokens break the tracking, so neither is sent
-    end else if (!first_sent && !restart && $urandom % 16 == 0) begin
+    if (!first_sent && !restart && $urandom % 16 == 0) begin
       word = u_write.token_first;
       first_sent = 1;
       stimulus.write_valid <= 1'b1;
@@ -348,14 +344,11 @@ module tb_formal;
       word = u_write.token_second;
       second_sent = 1;
       stimulus.write_valid <= 1'b1;
-    end else if (!bound_sent && !restart && $urandom % 16 == 0 &&
-                 u_write_bound.token != u_write.token_first &&
-                 u_write_bound.token != u_write.token_second) begin
+    end else if (!bound_sent && !restart && $urandom % 16 == 0) begin
       word = u_write_bound.token;
       bound_sent = 1;
       stimulus.write_valid <= 1'b1;
     end
-    if (word == u_write_bound.token) bound_sent = 1;
     write_first_sent <= first_sent;
     write_second_sent <= second_sent;
     write_bound_sent <= bound_sent;
@@ -387,9 +380,30 @@ module tb_formal;
   initial begin
     int unsigned seed;
     int unsigned clocks;
+    logic [7:0] fifo_first;
+    logic [7:0] fifo_second;
+    logic [3:0] write_first;
+    logic [3:0] write_second;
+    logic [3:0] write_bound;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("clocks=%d", clocks)) clocks = 200000;
     void'($urandom(seed));
+
+    // The harnesses leave their tokens free, and two equal tokens cannot be told apart, so
+    // distinct values are forced here.
+    fifo_first = 8'($urandom);
+    do fifo_second = 8'($urandom); while (fifo_second == fifo_first);
+    write_first = 4'($urandom);
+    do write_second = 4'($urandom); while (write_second == write_first);
+    do
+    write_bound = 4'($urandom);
+    while (write_bound == write_first || write_bound == write_second);
+    force u_fifo_order.token_first = fifo_first;
+    force u_fifo_order.token_second = fifo_second;
+    force u_write.token_first = write_first;
+    force u_write.token_second = write_second;
+    force u_write_bound.token = write_bound;
+
     repeat (clocks) @(posedge clk);
 
     $display("fifo tokens left %0d, write tokens left %0d, bound checks %0d", fifo_tokens_left,
@@ -402,13 +416,14 @@ module tb_formal;
              cache_reads, stale_words, refetches);
     if (fifo_tokens_left == 0 || write_tokens_left == 0 || write_tokens_due == 0 || overruns == 0
         || reads_delivered == 0 || reads_dropped == 0 || write_bounds_due == 0 ||
-        fetches_done == 0 || cache_words == 0 || cache_reads == 0 || stale_words == 0 ||
-        refetches == 0) begin
+        fetches_done == 0 || fetch_bounds_reached == 0 || cache_words == 0 || cache_reads == 0 ||
+        stale_words == 0 || refetches == 0) begin
       $display("FAIL formal-sva: a property was never exercised");
+      $fatal(1);
+    end else begin
+      $display("PASS formal-sva");
       $finish;
     end
-    $display("PASS formal-sva");
-    $finish;
   end
 
 endmodule

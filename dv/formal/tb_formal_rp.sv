@@ -129,6 +129,18 @@ module tb_formal_rp;
   int unsigned skipped_words = 0;
   int unsigned blended_taps = 0;
   int unsigned late_groups = 0;
+  int unsigned watched_taps = 0;
+
+  // window words that hold the watched ring word
+  logic [WindowRows-1:0][WindowWords-1:0] window_marks;
+
+  always_comb begin
+    for (int row = 0; row < WindowRows; row++) begin
+      for (int word = 0; word < WindowWords; word++) begin
+        window_marks[row][word] = u_fetch_slots.window[row][word][0];
+      end
+    end
+  end
 
   always @(posedge clk) begin
     if (u_control_commit.checked && u_control_commit.commit_done_q &&
@@ -149,6 +161,8 @@ module tb_formal_rp;
       skipped_words <= skipped_words + 1;
     if (rst_n && u_fetch_slots.taps[0].blend) blended_taps <= blended_taps + 1;
     if (rst_n && u_fetch_slots.late) late_groups <= late_groups + 1;
+    if (rst_n && u_fetch_slots.taps[0].blend && |(u_fetch_slots.gen_lane[0].used & window_marks))
+      watched_taps <= watched_taps + 1;
   end
 
   // resets between episodes, and reads that fill the ring write buffers in every other one
@@ -311,15 +325,17 @@ module tb_formal_rp;
              frame_poses, rows_checked, rows_overlapped);
     $display("forced writes %0d, followed pops %0d, bank pops %0d, skipped words %0d",
              forced_writes, followed_pops, bank_pops, skipped_words);
-    $display("blended taps %0d, late %0d", blended_taps, late_groups);
+    $display("blended taps %0d, late %0d, watched taps %0d", blended_taps, late_groups,
+             watched_taps);
     if (commits == 0 || frame_poses == 0 || rows_checked == 0 || rows_overlapped == 0 ||
         forced_writes == 0 || followed_pops == 0 || bank_pops == 0 || skipped_words == 0 ||
-        blended_taps == 0 || late_groups == 0) begin
+        blended_taps == 0 || late_groups == 0 || watched_taps == 0) begin
       $display("FAIL formal-sva: a property was never exercised");
+      $fatal(1);
+    end else begin
+      $display("PASS formal-sva");
       $finish;
     end
-    $display("PASS formal-sva");
-    $finish;
   end
 
 endmodule
