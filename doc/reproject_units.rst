@@ -310,6 +310,18 @@ state. The table is read in the setup phase and its data is registered in the
 mesh unit, so PREADY is low in the first access phase clock and PRDATA comes
 with PREADY in the second. Every other access has no wait state.
 
+An accepted MESH_DATA write sets the write flop ``mesh_write_q`` at the edge
+that ends its setup phase (or the access phase clock held by PREADY after
+reset) and loads PWDATA into ``mesh_data_q``. The write flop has no reset. Its
+next value is forced to 0 by ``rst_ni`` and by the reset stage, and the write
+on ``mesh_o`` is ``mesh_write_q`` AND ``rst_ni``. The table keeps its contents
+through reset, so a write in the clock in which ``rst_ni`` falls is stopped by
+``rst_ni`` as data on a path that the port budget times. A flop cleared by
+reset would stop it only through a clear arc, which is not timed. An
+assertion checks that ``mesh_write_q`` equals the access phase condition
+(PSEL, PENABLE, PREADY, PWRITE and an accepted setup) whenever ``rst_ni`` is
+high.
+
 Timing
 ------
 
@@ -515,6 +527,13 @@ address ``e mod 1024``. The table is never cleared.
 Each bank output is registered in the clock after its read, before the bank
 select, because the macro access time leaves too little of the clock for the
 select and the logic behind it (``MeshReadLatency`` is 2).
+
+The macro pins are driven from ``access_i`` and ``read_i`` without a flop. The
+control unit raises ``valid`` with every write, and the address select takes
+``access_i`` whenever it is valid. In a write clock the enable and write enable
+of every macro are therefore functions of ``access_i.write`` and the bank bits
+of ``access_i.addr`` alone, whatever the read requests, and no flop of the mesh
+unit lies on them.
 
 The two requesters are never active in the same clock, because the control
 unit refuses a table access unless the engine is disabled in CTRL and in the

@@ -119,6 +119,11 @@ module gfbc_reproject_control
   logic error_q;
   logic mesh_read_q;
   logic mesh_accept_q;
+  logic mesh_read;
+  logic mesh_write_setup;
+  logic mesh_write_q;
+  logic mesh_write;
+  mesh_entry_t mesh_data_q;
   logic commit_load_q;
   logic [PoseTopSlice-1:0] commit_copy_q;
   logic commit_setup;
@@ -467,16 +472,29 @@ module gfbc_reproject_control
   // vertex table access
   // a read goes to the table in the setup phase so that its registered data is there after the
   // wait state, and a write in the access phase
-  always_comb begin
-    mesh_o = '0;
-    mesh_o.addr = mesh_addr_q;
-    mesh_o.data = mesh_entry_t'(wdata);
-    if (rst_n && response_load && !apb_req_i.pwrite && mesh_word && mesh_ok) begin
-      mesh_o.valid = 1'b1;
-    end else if (write_access && mesh_accept_q) begin
-      mesh_o.valid = 1'b1;
-      mesh_o.write = 1'b1;
+  assign mesh_read = rst_n && response_load && !apb_req_i.pwrite && mesh_word && mesh_ok;
+  assign mesh_write_setup = rst_ni && rst_n && response_load && apb_req_i.pwrite && mesh_word &&
+      mesh_ok;
+
+  // The write is gated by rst_ni as data and never by a flop cleared by reset, because the table
+  // keeps its contents through reset and a clear arc is not timed.
+  always_ff @(posedge clk_i) begin
+    mesh_write_q <= mesh_write_setup;
+  end
+
+  assign mesh_write = mesh_write_q && rst_ni;
+
+  always_ff @(posedge clk_i) begin
+    if (response_load && apb_req_i.pwrite && mesh_word) begin
+      mesh_data_q <= mesh_entry_t'(wdata);
     end
+  end
+
+  always_comb begin
+    mesh_o.valid = mesh_read || mesh_write;
+    mesh_o.write = mesh_write;
+    mesh_o.addr  = mesh_addr_q;
+    mesh_o.data  = mesh_data_q;
   end
 
   always_ff @(posedge clk_i or negedge rst_n) begin
@@ -597,6 +615,23 @@ module gfbc_reproject_control
   assert property (@(posedge clk_i) disable iff (!rst_n)
     mesh_o.valid && mesh_o.write |-> access && apb_req_i.pwrite && mesh_accept_q &&
       $past(mesh_ok));
+
+  MeshWriteFlopIsAccess :
+  assert property (@(posedge clk_i)
+    rst_ni |-> mesh_write_q == (apb_req_i.psel && apb_req_i.penable && ready_q &&
+      apb_req_i.pwrite && mesh_accept_q));
+
+  MeshWriteInAccess :
+  assert property (@(posedge clk_i)
+    mesh_o.write |-> mesh_o.valid && apb_req_i.psel && apb_req_i.penable);
+
+  MeshWriteData :
+  assert property (@(posedge clk_i)
+    mesh_o.write |-> mesh_o.data == mesh_entry_t'(apb_req_i.pwdata));
+
+  MeshReadWriteExclusive :
+  assert property (@(posedge clk_i)
+    !(mesh_read && mesh_write));
 
   MeshReadBeforeAccess :
   assert property (@(posedge clk_i) disable iff (!rst_n)
