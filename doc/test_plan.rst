@@ -1154,6 +1154,28 @@ none.
        clock before it, each checked at its completion clock. MESH_ADDR and
        the entry are read back after each vertex table access
      - ``case-rp-mesh_access_reset``
+   * - ``mesh_write_reset_clocks``
+     -
+     - a MESH_DATA write with the fall of ``rst_ni`` in the clock before its
+       setup phase, in its setup phase, in its access phase and one and two
+       clocks after it, and with its setup phase in the clock in which
+       ``rst_ni`` rises. MESH_ADDR, the addressed entry, the entry after it
+       and entries 0 and 1 are read back after each reset
+     - ``case-rp-mesh_write_reset_clocks``
+   * - ``mesh_read_reset_clocks``
+     - ``ppc2_r32_w1920``
+     - the same placements for a MESH_DATA read, the fall also in each of
+       its two access phase clocks, with the data, PSLVERR and completion
+       clock of the read and the entries read back unchanged
+     - ``case-rp-mesh_read_reset_clocks``
+   * - ``mesh_write_burst``
+     -
+     - three back-to-back MESH_DATA writes with a MESH_DATA read set up
+       right after the last, without a reset, with the fall in the setup
+       phase of the read and with the fall in the access phase of the last
+       write, and a MESH_DATA write followed at once by the CTRL write that
+       enables an exact frame drawn from the written entry
+     - ``case-rp-mesh_write_burst``
    * - ``line_clocks_min``
      -
      - blank lines of 64 clocks (``LineClocksMin``) in the front porch, the
@@ -1609,7 +1631,8 @@ Formal proofs
 SymbiYosys at a small build (PPC 2, ring of 16 lines, ``max_width`` 64), each
 with the ``abc pdr`` engine, so every pass holds at any depth, and each with
 covers that show its triggers are reached. ``tb_formal_rp`` runs the same
-properties as concurrent assertions in Verilator on seeds 1, 3 and 4.
+properties as concurrent assertions in Verilator on seeds 1 to 16, and a seed
+fails if a property trigger that it counts never occurs.
 ``dv/formal/README.rst`` gives the harnesses, assumptions and run times.
 
 .. list-table::
