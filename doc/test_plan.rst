@@ -1607,8 +1607,8 @@ figures below.
    * - reciprocal of the denominator, relative, 400,004 denominators
      - 5.73e-8
      - 1.1e-7
-   * - source coordinate against the double-precision reference, 138
-       enabled frames of 55 cases
+   * - source coordinate against the double-precision reference, 139
+       enabled frames of 58 cases
      - 0.0184 pixel
      - 1/16 pixel
 

@@ -142,7 +142,7 @@ routed unit list, and each is listed under known issues.
 | PIXELS_PER_CLK 2 and 4, LLOYD_ITERS 1 to 4, MAX_WIDTH 720 to 2560 | tested | eight builds cover every value, and write FIFO depths 4, 8 and 16 | `make test` |
 | lint and elaboration of the default build | clean | Verible parse and format, Verilator `-Wall` and slang `-Wextra` clean; no latch, loop, undriven or multiply driven net | `make lint`, `make elab` |
 | RTL line and branch coverage, test plan cover points | 90 %, all | 99.5 % of lines, 98.3 % of branches, 64 of 64 cover points | `make coverage` |
-| formal proofs, and the same properties as SVA in Verilator | all pass | 7 of 7 unbounded (abc pdr) with every cover reached, 3 of 3 SVA seeds | `make formal` |
+| formal proofs, and the same properties as SVA in Verilator | all pass | 7 of 7 unbounded (abc pdr) with every cover reached, 16 of 16 SVA seeds | `make formal` |
 | planted faults | 30, at most 2 waived | 29 killed, 1 waived (m12) | `make mutants-ci` |
 | setup slack at 80 MHz after placement, slow corner | 0 or more | -1.641 ns on 9 endpoints, -4.787 ns total (missed) | `make place` |
 | recovery and removal slack after placement | 0 or more | recovery +5.177 ns; no removal check fails | `make place` |
@@ -240,13 +240,13 @@ target that measured it.
 |---|---|---|---|
 | PIXELS_PER_CLK pixels a clock in and out, no backpressure, full 1920x1200 frames at the geometry limits in 2080x1235 timing (520-clock lines) and in 120 Hz timing (539- and 540-clock lines), no LATE, every pixel bit-exact | pass | both pass, 2,304,000 pixels each, no status bit set | `make case-rp-full_1920_2080x1235`, `make case-rp-full_1920_120hz` |
 | output timing equal to the input timing replayed LineDelay lines and 64 clocks later | every clock | checked every clock of every case | `make test-reproject` |
-| every source coordinate within 1/16 pixel of a double-precision evaluation of the same offsets and coefficients | at most 0.0625 pixel | 0.0184 pixel, the largest over 138 enabled frames of 55 cases | `make test-reproject` (model self-test) |
-| every output pixel bit-exact to the model | all cases | 55 of 55 cases on four builds | `make test-reproject` |
+| every source coordinate within 1/16 pixel of a double-precision evaluation of the same offsets and coefficients | at most 0.0625 pixel | 0.0184 pixel, the largest over 139 enabled frames of 58 cases | `make test-reproject` (model self-test) |
+| every output pixel bit-exact to the model | all cases | 58 of 58 cases on four builds | `make test-reproject` |
 | no forced ring write in an output frame within the geometry limits | never | none in any case, checked every clock by the testbench's monitor; `forced_write_recovery` forces writes past the limits and is exact in the frames after | `make test-reproject` |
 | bank load at the geometry limits | at most 0.875 of the clocks | 0.875, proved in the specification (Schedule proofs) | (proof) |
 | builds: PIXELS_PER_CLK 2 and 4, ring lines 16, 32 and 64, widths 720, 1920 and 2560, heights up to 1600 | tested | four builds cover every value | `make test-reproject` |
 | line ring and window fetch alone, within and past the limits | pass | 10 of 10 runs on five builds, ring 64 at width 2560 with 1920-pixel frames included, no forced write and no LATE within the limits | `make test-ring-fetch` |
-| formal proofs, and the same properties as SVA in Verilator | all pass | 6 of 6 unbounded (abc pdr) with every cover reached, 3 of 3 SVA seeds; ring ownership not proved (see below) | `make formal` |
+| formal proofs, and the same properties as SVA in Verilator | all pass | 6 of 6 unbounded (abc pdr) with every cover reached, 16 of 16 SVA seeds; ring ownership not proved (see below) | `make formal` |
 | RTL line and branch coverage, test plan cover points | 90 %, all | 99.2 % of lines, 98.1 % of branches, 62 of 62 cover points | `make coverage` |
 | planted faults | 30, at most 2 waived | 29 killed and run in CI, 1 waived with an eqy proof (r03) | `make mutants-ci` |
 | synthesized netlist from an unknown state, control outputs known after reset | pass | passes `gls_commit_reset`: 29 output lines bit-exact with a vertex table, a pose COMMIT and a reset in mid-frame, control outputs known in every clock from the fall of reset | `make gls SYN_TOP=gfbc_reproject` |
