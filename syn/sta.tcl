@@ -42,3 +42,17 @@ report_tns -digits 3
 report_wns -digits 3
 report_worst_slack -max -digits 3
 report_worst_slack -min -digits 3
+
+# rst_ni into the vertex table
+# The table keeps its contents through reset, so its write is gated by rst_ni as data, and these
+# paths decide whether a write in the clock in which rst_ni falls is stopped.
+if {$top == "gfbc_reproject"} {
+  set table [get_cells -quiet -filter "ref_name =~ RM_IHPSG13_*" u_mesh.*]
+  if {[llength $table] == 0} {
+    puts "FAIL sta: no vertex table macro found under u_mesh"
+    exit 1
+  }
+  set table_pins [get_pins -of_objects $table -filter "direction == input"]
+  report_checks -path_delay max -from [get_ports rst_ni] -to $table_pins -digits 3
+  report_checks -path_delay min -from [get_ports rst_ni] -to $table_pins -digits 3
+}
