@@ -333,8 +333,8 @@ six faults below. Each is fixed in the RTL or the testbench.
      - low
      - A shared read queue in each fetch bank, trimmed tap records, write
        buffer targets kept once for three channels, and frame descriptors
-       queued once a frame. 42,319 flip-flops after, with the copies of RR-3
-       added.
+       queued once a frame. 42,516 flip-flops on the current RTL, with the
+       copies of RR-3 added.
      - ``make synth SYN_TOP=gfbc_reproject`` and the unit table in
        ``doc/synthesis.rst``.
    * - RR-5

@@ -166,28 +166,37 @@ same constraints.
      - current RTL
      - first synthesis
    * - cell instances
-     - 516,295
+     - 516,276
      - 528,277
    * - flip-flops
-     - 42,319
+     - 42,516
      - 46,540
    * - SRAM macros
      - 40 (24 1024x64 for the ring, 7 1024x32 for the vertex table, 9
        64x64 for the three transformed rows)
      - 40
    * - cell area before placement
-     - 14.11 mm2, 7.77 mm2 of it in macros
+     - 14.13 mm2, 7.77 mm2 of it in macros
      - 14.47 mm2
    * - worst setup slack as synthesized, ``Zero`` wire load
-     - -11.100 ns, set by unbuffered high-fanout nets
+     - -10.171 ns, set by unbuffered high-fanout nets (the worst is the
+       control unit's reset stage output, 743 loads)
      - -19.883 ns
+   * - ``rst_ni`` to the vertex table macros, ``Zero`` wire load
+     - +5.776 ns at the maximum delay, +0.354 ns at the minimum
+     -
 
-Both columns come from ``make synth SYN_TOP=gfbc_reproject``. The first
-synthesis had 36- to 38-level paths in the transform, the reciprocal, the
-coordinates and the filter, a 38-level window decision in the fetch and a
-vertex table read that reached the APB port without a register. These are
-in carry-save form over several clocks, and a MESH_DATA read takes one wait
-state. A survey of that netlist, which took every net with more than 16 loads
+Both columns come from ``make synth SYN_TOP=gfbc_reproject``. The vertex
+table keeps its contents through reset, so a write in the clock in which
+``rst_ni`` falls is stopped by ``rst_ni`` itself as data, never by a flop
+cleared through its clear arc. The target reports the paths from ``rst_ni``
+to the table macros' input pins, which are timed like any other input path.
+
+The first synthesis had 36- to 38-level paths in the transform, the
+reciprocal, the coordinates and the filter, a 38-level window decision in the
+fetch and a vertex table read that reached the APB port without a register.
+These are in carry-save form over several clocks, and a MESH_DATA read takes
+one wait state. A survey of that netlist, which took every net with more than 16 loads
 as buffered, found its worst register-to-register path at 5.29 ns (14 logic
 levels, the reciprocal into the transform's quotient register). The survey
 was not repeated on the current RTL.
@@ -223,12 +232,12 @@ across their ports, so the sum differs from the flat netlist above.
      - 199
      - 0
    * - ``gfbc_reproject_control``
-     - 2,873
-     - 744
+     - 3,036
+     - 777
      - 0
    * - ``gfbc_reproject_timing``
-     - 6,155
-     - 1,796
+     - 6,125
+     - 1,809
      - 0
    * - ``gfbc_reproject_ring``
      - 12,472
@@ -239,31 +248,31 @@ across their ports, so the sum differs from the flat netlist above.
      - 234
      - 7
    * - ``gfbc_reproject_transform`` with the reciprocal
-     - 57,056
+     - 57,018
      - 3,284
      - 9
    * - ``gfbc_reproject_coord``
-     - 95,815
-     - 5,937
+     - 95,413
+     - 5,938
      - 0
    * - ``gfbc_reproject_fetch``
-     - 88,082
+     - 87,799
      - 21,857
      - 0
    * - ``gfbc_reproject_filter``
-     - 136,884
-     - 5,017
+     - 130,296
+     - 5,173
      - 0
    * - total, with the top's reset stage
-     - 400,560
-     - 42,756
+     - 393,382
+     - 42,959
      - 40
 
 ``make gls SYN_TOP=gfbc_reproject`` passes on the netlist of the current
 RTL: 29 output lines (9,112 pixels) bit-exact through a pose COMMIT and a
 reset in mid-frame, 120 APB transfers, ``irq_o`` in every clock, and the
-control outputs known in every clock from the fall of reset. It took 59 s to
-compile and 1,173 s to run on the shared machine. Placement and routing of
+control outputs known in every clock from the fall of reset. It took 54 s to
+compile and 1,176 s to run on the shared machine. Placement and routing of
 the engine have not been run.
 
 Units

@@ -250,7 +250,7 @@ target that measured it.
 | RTL line and branch coverage, test plan cover points | 90 %, all | 99.2 % of lines, 98.1 % of branches, 62 of 62 cover points | `make coverage` |
 | planted faults | 30, at most 2 waived | 29 killed and run in CI, 1 waived with an eqy proof (r03) | `make mutants-ci` |
 | synthesized netlist from an unknown state, control outputs known after reset | pass | passes `gls_commit_reset`: 29 output lines bit-exact with a vertex table, a pose COMMIT and a reset in mid-frame, control outputs known in every clock from the fall of reset | `make gls SYN_TOP=gfbc_reproject` |
-| default build synthesized, cells and flip-flops of every unit | done | 516,295 cells, 42,319 flip-flops, 40 SRAM macros, 14.11 mm2 (528,277 cells and 46,540 flip-flops at the first synthesis); every unit in `doc/synthesis.rst` | `make synth SYN_TOP=gfbc_reproject` |
+| default build synthesized, cells and flip-flops of every unit | done | 516,276 cells, 42,516 flip-flops, 40 SRAM macros, 14.13 mm2 (528,277 cells and 46,540 flip-flops at the first synthesis); every unit in `doc/synthesis.rst` | `make synth SYN_TOP=gfbc_reproject` |
 
 ### Reprojection engine known issues
 
