@@ -151,7 +151,7 @@ and each is listed under known issues.
 | full design synthesized and timed | done | 719,095 cells (49,526 flip-flops, 6 SRAM macros), 8.80 mm2 | `make synth` |
 | every logic path in a unit routed at 12.5 ns, no DRC, no negative setup or hold slack at both corners | every module | 12 of 13 runs pass; the decoder run is stopped by global router faults (missed) | `make pnr` |
 | synthesized netlist from an unknown state, one top-level case, control outputs known after reset | pass | passes `gls_reset_ready`: 10 writes, 20 reads and 56 scan beats bit-exact over two frames, control outputs known for 896 clocks after reset | `make gls` |
-| `.ci/run` on a clean clone with an empty HOME | at most 20 minutes on 8 cores, within 120 on 2 | passes on a clean clone with an empty HOME, 786 checks, in 1,900 s (31.7 minutes) on 8 cores with nothing else running, 231 minutes of CPU (missed); on the same machine the release 1.1 commit took 1,756 s; no 2-core run of this commit | `.ci/run` |
+| `.ci/run` on a clean clone with an empty HOME | at most 20 minutes on 8 cores, within 120 on 2 | passes on a clean clone with an empty HOME, 786 checks, in 1,900 s (31.7 minutes) on 8 cores with nothing else running, 231 minutes of CPU (missed); on the same machine the release 1.1 commit took 1,756 s; 5,596 s (93 minutes) with `taskset -c 0,1` and two jobs | `.ci/run` |
 
 The 2080x1235 timing at four pixels per clock takes 8.03 ms per frame on the
 80 MHz clock (124.6 Hz), so the scanout case is slightly harder than 120 Hz.
@@ -173,7 +173,7 @@ The 2080x1235 timing at four pixels per clock takes 8.03 ms per frame on the
 | Row cache proof scope | The `decoder_cache` proof takes the decoder's handover and release decisions as given, so faults in them (a complete row counted incomplete, a bank released one line or one clock early) pass it. Applied to copies, the decoder testbench and the cases `odd_height`, `one_color` and `one_beat_lines` catch all three. |
 | Reset stage in the unit testbenches | A reset stage that powers up at 0 in simulation clears its unit only at the first clock edge, because the simulator sees no falling edge, where silicon clears on the level. The top-level testbench holds every stage output high for the first half nanosecond so that the fall clears the unit. The unit testbenches do not, and start their checks after that edge. |
 | Conditions no case shows | The frame counters are shown past 16 bits but not wrapping at 32 bits, which takes 2^32 frames. A scan VSYNC in the middle of a row fetch with reads of the old row still to come, and read data in the clock of an underrun handover, are not aimed at by any case. `doc/test_plan.rst` lists them under Gaps. |
-| CI time | `.ci/run` takes 1,900 s on 8 cores, over the 20-minute target. The release 1.1 commit takes 1,756 s on the same machine on the same day, against 729 s at its release, so most of the miss is not from the 29 checks added since, which add 144 s. No 2-core run was made on this commit. At 231 minutes of CPU it could come near the 120-minute limit on 2 cores (an earlier commit of release 1.1 took 2,755 s on 2 cores at its release). |
+| CI time | `.ci/run` takes 1,900 s on 8 cores, over the 20-minute target. The release 1.1 commit takes 1,756 s on the same machine on the same day, against 729 s at its release, so most of the miss is not from the 29 checks added since, which add 144 s. On 2 cores (`taskset -c 0,1`, two jobs) it passes in 5,596 s (93 minutes), inside the 120-minute limit with 27 minutes to spare. |
 
 ## Reprojection engine
 
