@@ -668,6 +668,18 @@ column on its right. Per beat it interpolates horizontally, rounds to the
 source format and classifies each lane. With the engine disabled in the frame
 it gives the identity position without reading the row buffers.
 
+The unit holds only its reset stage and four kinds of sub-module.
+``gfbc_reproject_coord_line`` holds the line registers and bounds, the column
+reads, the beat pipeline, the group flags and every copy that fans a line
+value or a load out to the slices. ``gfbc_reproject_coord_column``, one per
+channel, interpolates the vertex columns for the line and keeps the cell of
+the beat for both axes. ``gfbc_reproject_coord_lane``, one per channel and
+lane, interpolates horizontally and rounds to the source position of both
+axes, or gives the identity. ``gfbc_reproject_coord_classify`` classifies and
+clamps every lane and counts the range pixels. Every signal that passes
+between two sub-modules leaves a flip-flop, so each of them can be laid out
+alone against the port budgets of the synthesis constraints.
+
 The line enable, which selects the identity, is copied once for every channel
 and lane, the row in the band and the column load enables once for every
 channel and axis, and the pixel offset once for every channel, lane and axis,

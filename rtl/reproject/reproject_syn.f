@@ -9,6 +9,10 @@ rtl/reproject/gfbc_reproject_ring.sv
 rtl/reproject/gfbc_reproject_mesh.sv
 rtl/reproject/gfbc_reproject_reciprocal.sv
 rtl/reproject/gfbc_reproject_transform.sv
+rtl/reproject/gfbc_reproject_coord_line.sv
+rtl/reproject/gfbc_reproject_coord_column.sv
+rtl/reproject/gfbc_reproject_coord_lane.sv
+rtl/reproject/gfbc_reproject_coord_classify.sv
 rtl/reproject/gfbc_reproject_coord.sv
 rtl/reproject/gfbc_reproject_fetch_window.sv
 rtl/reproject/gfbc_reproject_fetch_bank.sv
