@@ -656,6 +656,23 @@ one row is never interleaved with another. The coordinate unit never reads the
 buffer being written, because row ``j + 1`` is written while band ``j - 1``
 reads rows ``j - 1`` and ``j``.
 
+The transform module contains only its reset stage and the sub-modules below,
+so that each can be synthesized and laid out alone. Every value that crosses
+between them is taken from a register on one side or loaded into a register
+on the other, and the clocks of the pipeline table are unchanged.
+``gfbc_reproject_transform_sequence`` holds the read sequence, the pipeline
+tags, the pose and the coefficient registers, the position copies, the
+denominator domain and mantissa, and the domain flag that marks the written
+vertex and drives ``pose_error_o``. ``gfbc_reproject_transform_row`` is placed
+once for each homogeneous row and forms its two products, their sum with the
+translation and the homogeneous coordinate. Its ``Denominator`` parameter is
+set only for the third row, which also holds the copies of the leading
+denominator bit. ``gfbc_reproject_reciprocal`` follows the mantissa.
+``gfbc_reproject_transform_quotient`` is placed once for each numerator and
+holds the scaled numerator while the reciprocal runs, the quotient, the
+rounding and the saturation. ``gfbc_reproject_transform_store`` contains the
+three row buffers and the column register with its copies.
+
 Coordinates
 -----------
 

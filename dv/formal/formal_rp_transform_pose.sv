@@ -50,8 +50,8 @@ module formal_rp_transform_pose
   logic constant_match;
 
   assign released = u_transform.rst_n;
-  assign reading = u_transform.read_valid_q;
-  assign start_ready = !reading || u_transform.read_last;
+  assign reading = u_transform.u_sequence.read_valid_q;
+  assign start_ready = !reading || u_transform.u_sequence.read_last;
 
   always_ff @(posedge clk_i or negedge released) begin
     if (!released) begin
@@ -71,20 +71,20 @@ module formal_rp_transform_pose
     if (start_i.valid && watch_i && !watched_q) watched_pose_q <= pose_i;
   end
 
-  assign linear_checked = released && u_transform.stage_valid_q[StageLinear] &&
+  assign linear_checked = released && u_transform.u_sequence.stage_valid_q[StageLinear] &&
       watched_stage_q[StageLinear];
-  assign constant_checked = released && u_transform.stage_valid_q[StageConstant] &&
+  assign constant_checked = released && u_transform.u_sequence.stage_valid_q[StageConstant] &&
       watched_stage_q[StageConstant];
 
-  assign linear_match = u_transform.linear_q[0][0] == watched_pose_q.h00 &&
-      u_transform.linear_q[0][1] == watched_pose_q.h01 &&
-      u_transform.linear_q[1][0] == watched_pose_q.h10 &&
-      u_transform.linear_q[1][1] == watched_pose_q.h11 &&
-      u_transform.linear_q[2][0] == watched_pose_q.h20 &&
-      u_transform.linear_q[2][1] == watched_pose_q.h21;
-  assign constant_match = u_transform.constant_q[0] == watched_pose_q.h02 &&
-      u_transform.constant_q[1] == watched_pose_q.h12 &&
-      u_transform.constant_q[2] == watched_pose_q.h22;
+  assign linear_match = u_transform.u_sequence.linear_q[0][0] == watched_pose_q.h00 &&
+      u_transform.u_sequence.linear_q[0][1] == watched_pose_q.h01 &&
+      u_transform.u_sequence.linear_q[1][0] == watched_pose_q.h10 &&
+      u_transform.u_sequence.linear_q[1][1] == watched_pose_q.h11 &&
+      u_transform.u_sequence.linear_q[2][0] == watched_pose_q.h20 &&
+      u_transform.u_sequence.linear_q[2][1] == watched_pose_q.h21;
+  assign constant_match = u_transform.u_sequence.constant_q[0] == watched_pose_q.h02 &&
+      u_transform.u_sequence.constant_q[1] == watched_pose_q.h12 &&
+      u_transform.u_sequence.constant_q[2] == watched_pose_q.h22;
 
   // starts as the timing unit makes them, each after the last table read of the row before
   logic start_legal;
@@ -120,9 +120,9 @@ module formal_rp_transform_pose
   // triggers
   always_comb begin
     if (started_q) begin
-      cover (linear_checked && u_transform.pose_q != watched_pose_q);
-      cover (constant_checked && !u_transform.stage_valid_q[StageConstant+1] &&
-             u_transform.stage_valid_q[StageConstant-1]);
+      cover (linear_checked && u_transform.u_sequence.pose_q != watched_pose_q);
+      cover (constant_checked && !u_transform.u_sequence.stage_valid_q[StageConstant+1] &&
+             u_transform.u_sequence.stage_valid_q[StageConstant-1]);
     end
   end
 
@@ -134,7 +134,7 @@ module formal_rp_transform_pose
 
   // triggers
   cover property (@(posedge clk_i) disable iff (!released)
-    linear_checked && u_transform.pose_q != watched_pose_q);
+    linear_checked && u_transform.u_sequence.pose_q != watched_pose_q);
 
 `endif
 

@@ -151,7 +151,7 @@ module tb_formal_rp;
       frame_poses <= frame_poses + 1;
     if (u_transform_pose.linear_checked) rows_checked <= rows_checked + 1;
     if (u_transform_pose.linear_checked &&
-        u_transform_pose.u_transform.pose_q != u_transform_pose.watched_pose_q)
+        u_transform_pose.u_transform.u_sequence.pose_q != u_transform_pose.watched_pose_q)
       rows_overlapped <= rows_overlapped + 1;
     if (u_ring_buffer.released && u_ring_buffer.forced_due[0] && u_ring_buffer.push)
       forced_writes <= forced_writes + 1;

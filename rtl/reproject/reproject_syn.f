@@ -8,6 +8,10 @@ rtl/reproject/gfbc_reproject_timing.sv
 rtl/reproject/gfbc_reproject_ring.sv
 rtl/reproject/gfbc_reproject_mesh.sv
 rtl/reproject/gfbc_reproject_reciprocal.sv
+rtl/reproject/gfbc_reproject_transform_sequence.sv
+rtl/reproject/gfbc_reproject_transform_row.sv
+rtl/reproject/gfbc_reproject_transform_quotient.sv
+rtl/reproject/gfbc_reproject_transform_store.sv
 rtl/reproject/gfbc_reproject_transform.sv
 rtl/reproject/gfbc_reproject_coord_line.sv
 rtl/reproject/gfbc_reproject_coord_column.sv
