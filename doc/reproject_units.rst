@@ -945,6 +945,15 @@ Filter
 words, blends them and puts the fill colour in every lane whose ``blend`` is
 low.
 
+The unit holds its reset stage and one ``gfbc_reproject_filter_lane`` for each
+lane of each channel. A lane registers its own tap record with the position
+copies and holds the tap select, both blends, the rounding and the fill select
+of that channel value. The lanes of a channel also hold its window register in
+equal shares (192 bits each at PPC 4), and every lane reads the whole register
+through its ``window_i`` port. A register of its own would be a module of bare
+flops, and laid out alone it needs more hold buffers at its ports than the
+flow allows.
+
 .. list-table:: ``gfbc_reproject_filter`` ports
    :header-rows: 1
 

@@ -22,5 +22,6 @@ rtl/reproject/gfbc_reproject_fetch_window.sv
 rtl/reproject/gfbc_reproject_fetch_bank.sv
 rtl/reproject/gfbc_reproject_fetch_channel.sv
 rtl/reproject/gfbc_reproject_fetch.sv
+rtl/reproject/gfbc_reproject_filter_lane.sv
 rtl/reproject/gfbc_reproject_filter.sv
 rtl/reproject/gfbc_reproject.sv
