@@ -187,7 +187,8 @@ Top level
 ---------
 
 ``gfbc_reproject`` holds the configuration checks, one reset stage for its
-port flops, the port flops and the eight units.
+port flops, ``gfbc_reproject_ports`` with the port flops, and the eight
+units.
 
 .. list-table:: Port flops
    :header-rows: 1
@@ -775,7 +776,9 @@ Fetch
 one slot in each bank, and presents the group window to the filter
 ``LookaheadClocks`` after the coordinate group.
 
-The unit holds one ``gfbc_reproject_fetch_channel`` per channel. A channel
+The unit holds one ``gfbc_reproject_fetch_channel`` per channel and
+``gfbc_reproject_fetch_merge``, which delays the group valid to
+``taps_valid_o`` and merges the window and late events of the channels. A channel
 places the window in ``gfbc_reproject_fetch_window``, issues the reads of each
 bank and queues their data in one ``gfbc_reproject_fetch_bank`` per bank, and
 keeps the update pipeline, the slots and the window output itself.

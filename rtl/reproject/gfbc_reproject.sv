@@ -51,12 +51,9 @@ module gfbc_reproject
       .rst_no(rst_n)
   );
 
-  // port flops
-  video_sync_t                                           in_sync_q;
-  pixel_t           [             Ppc-1:0]               in_pixel_q;
-  video_sync_t                                           out_sync_q;
-  pixel_t           [             Ppc-1:0]               out_pixel_q;
-  logic                                                  irq_q;
+  // registered video in
+  video_sync_t                                           in_sync;
+  pixel_t           [             Ppc-1:0]               in_pixel;
 
   // control
   frame_settings_t                                       settings;
@@ -102,40 +99,28 @@ module gfbc_reproject
   logic                                                  late;
   pixel_t           [             Ppc-1:0]               filter_pixel;
 
-  // input port flops
-  // syncs are cleared by rst_ni itself and held idle by the stage in the clock after release
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      in_sync_q <= '0;
-    end else begin
-      in_sync_q.de    <= rst_n && vid_de_i;
-      in_sync_q.hsync <= rst_n && vid_hsync_i;
-      in_sync_q.vsync <= rst_n && vid_vsync_i;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    in_pixel_q <= vid_pixel_i;
-  end
-
-  // output port flops
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      out_sync_q  <= '0;
-      out_pixel_q <= '0;
-      irq_q       <= 1'b0;
-    end else begin
-      out_sync_q  <= rst_n ? out_sync : '0;
-      out_pixel_q <= rst_n && out_sync.de ? filter_pixel : '0;
-      irq_q       <= rst_n && irq_level;
-    end
-  end
-
-  assign out_de_o    = out_sync_q.de;
-  assign out_hsync_o = out_sync_q.hsync;
-  assign out_vsync_o = out_sync_q.vsync;
-  assign out_pixel_o = out_pixel_q;
-  assign irq_o       = irq_q;
+  // port flops
+  gfbc_reproject_ports #(
+      .Cfg(Cfg)
+  ) u_ports (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .released_i (rst_n),
+      .vid_de_i   (vid_de_i),
+      .vid_hsync_i(vid_hsync_i),
+      .vid_vsync_i(vid_vsync_i),
+      .vid_pixel_i(vid_pixel_i),
+      .in_sync_o  (in_sync),
+      .in_pixel_o (in_pixel),
+      .out_sync_i (out_sync),
+      .out_pixel_i(filter_pixel),
+      .out_de_o   (out_de_o),
+      .out_hsync_o(out_hsync_o),
+      .out_vsync_o(out_vsync_o),
+      .out_pixel_o(out_pixel_o),
+      .irq_i      (irq_level),
+      .irq_o      (irq_o)
+  );
 
   // registers
   gfbc_reproject_control #(
@@ -169,7 +154,7 @@ module gfbc_reproject
   ) u_timing (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
-      .in_sync_i       (in_sync_q),
+      .in_sync_i       (in_sync),
       .frame_size_i    (frame_size),
       .settings_i      (settings),
       .in_frame_o      (in_frame),
@@ -191,7 +176,7 @@ module gfbc_reproject
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
       .in_beat_i (in_beat),
-      .in_pixel_i(in_pixel_q),
+      .in_pixel_i(in_pixel),
       .line_i    (line_info),
       .read_i    (ring_read),
       .data_o    (ring_data),
@@ -279,9 +264,6 @@ module gfbc_reproject
   OutputsIdleInReset :
   assert property (@(posedge clk_i) !rst_ni || !rst_n |->
     !out_de_o && !out_hsync_o && !out_vsync_o && out_pixel_o == '0 && !irq_o);
-
-  PixelsZeroWithoutDe :
-  assert property (@(posedge clk_i) !out_de_o |-> out_pixel_o == '0);
 
   FilterAlignedWithDe :
   assert property (@(posedge clk_i) disable iff (!rst_n)

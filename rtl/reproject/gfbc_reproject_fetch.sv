@@ -32,20 +32,8 @@ module gfbc_reproject_fetch
       .rst_no(rst_n)
   );
 
-  logic [LookaheadClocks-1:0] valid_q;
   logic [Channels-1:0] window_error;
   logic [Channels-1:0] late;
-
-  // group valid, carried to the filter
-  always_ff @(posedge clk_i or negedge rst_n) begin
-    if (!rst_n) begin
-      valid_q <= '0;
-    end else begin
-      valid_q <= {valid_q[LookaheadClocks-2:0], group_i.valid};
-    end
-  end
-
-  assign taps_valid_o = valid_q[LookaheadClocks-1];
 
   for (genvar channel = 0; channel < Channels; channel++) begin : gen_channel
     gfbc_reproject_fetch_channel #(
@@ -65,8 +53,16 @@ module gfbc_reproject_fetch
     );
   end
 
-  assign window_error_o = |window_error;
-  assign late_o = |late;
+  gfbc_reproject_fetch_merge u_merge (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_n),
+      .group_valid_i (group_i.valid),
+      .window_error_i(window_error),
+      .late_i        (late),
+      .taps_valid_o  (taps_valid_o),
+      .window_error_o(window_error_o),
+      .late_o        (late_o)
+  );
 
   // assertions
 `ifndef SYNTHESIS

@@ -21,7 +21,9 @@ rtl/reproject/gfbc_reproject_coord.sv
 rtl/reproject/gfbc_reproject_fetch_window.sv
 rtl/reproject/gfbc_reproject_fetch_bank.sv
 rtl/reproject/gfbc_reproject_fetch_channel.sv
+rtl/reproject/gfbc_reproject_fetch_merge.sv
 rtl/reproject/gfbc_reproject_fetch.sv
 rtl/reproject/gfbc_reproject_filter_lane.sv
 rtl/reproject/gfbc_reproject_filter.sv
+rtl/reproject/gfbc_reproject_ports.sv
 rtl/reproject/gfbc_reproject.sv
