@@ -6,4 +6,5 @@ rtl/palette/gfbc_cluster_update.sv
 rtl/palette/gfbc_lloyd_stage.sv
 rtl/palette/gfbc_palette_result.sv
 rtl/palette/gfbc_palette_final.sv
+rtl/palette/gfbc_palette_beats.sv
 rtl/palette/gfbc_palette.sv

@@ -35,7 +35,6 @@ module gfbc_predict
   typedef channel_t [BlockPixels-1:0] plane_t;
   typedef residual_t [BlockPixels-1:1] residual_plane_t;
   typedef step_code_t [Channels-1:0] step_code_set_t;
-  typedef residual_t [Channels-1:0] residual_set_t;
 
   // channel planes
   plane_t [Channels-1:0] source;
@@ -75,43 +74,17 @@ module gfbc_predict
   end
 
   // block sum and codes
-  logic            result_valid_q;
-  predict_result_t result_d;
-  predict_result_t result_q;
-
-  always_comb begin
-    residual_set_t residual;
-
-    result_d.base = pixel_t'(channel_base);
-    result_d.step = step_codes_t'(channel_step);
-    for (int unsigned pixel = 1; pixel < BlockPixels; pixel++) begin
-      for (int unsigned channel = 0; channel < Channels; channel++) begin
-        residual[channel] = channel_residual[channel][pixel];
-      end
-      result_d.residual[pixel] = residual_codes_t'(residual);
-    end
-
-    result_d.error = '0;
-    for (int unsigned channel = 0; channel < Channels; channel++) begin
-      result_d.error = result_d.error + channel_error[channel];
-    end
-  end
-
-  // the channels run in step, so the first one marks the result
-  always_ff @(posedge clk_i or negedge rst_n) begin
-    if (!rst_n) begin
-      result_valid_q <= 1'b0;
-    end else begin
-      result_valid_q <= channel_valid[0];
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    result_q <= result_d;
-  end
-
-  assign result_valid_o = result_valid_q;
-  assign result_o = result_q;
+  gfbc_predict_result u_result (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_n),
+      .valid_i       (channel_valid),
+      .base_i        (channel_base),
+      .step_i        (channel_step),
+      .residual_i    (channel_residual),
+      .error_i       (channel_error),
+      .result_valid_o(result_valid_o),
+      .result_o      (result_o)
+  );
 
 `ifndef SYNTHESIS
   // blocks in flight
@@ -132,9 +105,6 @@ module gfbc_predict
   BlockSpacing :
   assert property (@(posedge clk_i) disable iff (!rst_n) block_valid_i |=> !block_valid_i);
 
-  ChannelsAligned :
-  assert property (@(posedge clk_i) disable iff (!rst_n) channel_valid == '0 || channel_valid == '1);
-
   ResultLatency :
   assert property (@(posedge clk_i) disable iff (!rst_n)
     block_valid_i |-> ##PredictLatency result_valid_o);
@@ -142,13 +112,6 @@ module gfbc_predict
   ResultOrigin :
   assert property (@(posedge clk_i) disable iff (!rst_n)
     result_valid_o |-> block_history_q[PredictLatency-1]);
-
-  ResultKnown :
-  assert property (@(posedge clk_i) disable iff (!rst_n) result_valid_o |-> !$isunknown(result_o));
-
-  FlatBlockExact :
-  assert property (@(posedge clk_i) disable iff (!rst_n)
-    result_valid_o && (result_o.step == '0) |-> (result_o.error == '0));
   /* verilator lint_on SYNCASYNCNET */
 `endif
 
