@@ -105,16 +105,19 @@ check: python
 
 coverage: | $(filter test,$(MAKECMDGOALS))
 
-# the codec by default, any other top in a folder of its own
-SYN_TOP ?= gfbc_top
-SYN_DIR := $(BUILD)/$(if $(filter gfbc_top,$(SYN_TOP)),synth,synth-$(SYN_TOP))
+# both blocks side by side by default, SYN_TOP for one of them, each in a folder of its own
+SYN_TOPS := $(or $(SYN_TOP),gfbc_top gfbc_reproject)
+syn_dir = $(BUILD)/$(if $(filter gfbc_top,$(1)),synth,synth-$(1))
 
 synth:
-	mkdir -p $(SYN_DIR)
-	cd $(SYN_DIR) && make -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/config.mk) \
-		GFBC_UNIT=$(SYN_TOP) synth
-	set -o pipefail; GFBC_NETLIST=$(abspath $(SYN_DIR))/results/ihp-sg13g2/gfbc/base/1_2_yosys.v \
-		GFBC_TOP=$(SYN_TOP) sta -no_init -no_splash -exit syn/sta.tcl | tee $(SYN_DIR)/sta.log
+	@$(MAKE) --no-print-directory -k $(PARALLEL) --output-sync=recurse $(SYN_TOPS:%=synth-%)
+
+synth-%:
+	mkdir -p $(call syn_dir,$*)
+	cd $(call syn_dir,$*) && make -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/config.mk) \
+		GFBC_UNIT=$* synth
+	set -o pipefail; GFBC_NETLIST=$(abspath $(call syn_dir,$*))/results/ihp-sg13g2/gfbc/base/1_2_yosys.v \
+		GFBC_TOP=$* sta -no_init -no_splash -exit syn/sta.tcl | tee $(call syn_dir,$*)/sta.log
 
 # placed timing of the make synth netlist, without routing
 PLACE_STEPS := 2_1_floorplan 2_2_floorplan_macro 2_3_floorplan_tapcell 2_4_floorplan_pdn \

@@ -46,11 +46,20 @@ export ADDITIONAL_LIBS = $(ADDITIONAL_TYP_LIBS)
 export CORNERS = slow fast
 
 # floorplan and power grid
-# The relay at its default one-bit width has a handful of cells, and a core sized from the
-# utilization is too narrow for the power straps, so it gets the smallest core they fit.
-ifeq ($(GFBC_UNIT),gfbc_block_relay)
+# The relay at its default one-bit width and the fetch's event merge have a few dozen cells at
+# most, and a core sized from the utilization is too narrow for the power straps, so they get
+# the smallest core the straps fit. The palette's beat line has 9,362 ports, more than the pin
+# slots on the edge of a core sized from its cells, so its die is sized for its ports. The
+# transformed-row store holds nine macros and under 2,000 cells, and the macro placer finds
+# no tiling of the macros and their halos in a core at 40 %.
+ifneq ($(filter gfbc_block_relay gfbc_reproject_fetch_merge,$(GFBC_UNIT)),)
 export DIE_AREA = 0 0 160 160
 export CORE_AREA = 20 20 140 140
+else ifeq ($(GFBC_UNIT),gfbc_palette_beats)
+export DIE_AREA = 0 0 2400 2400
+export CORE_AREA = 20 20 2380 2380
+else ifeq ($(GFBC_UNIT),gfbc_reproject_transform_store)
+export CORE_UTILIZATION = 15
 else ifeq ($(GFBC_UNIT),gfbc_nearest_centroid)
 export CORE_UTILIZATION = 30
 else
@@ -58,13 +67,27 @@ export CORE_UTILIZATION = 40
 endif
 export CORE_MARGIN = 20
 # The distance and compare tree of the nearest-centroid search left thousands of detailed
-# routing violations at 40 % utilization and a density of 0.60, so it is spread wider.
+# routing violations at 40 % utilization and a density of 0.60, so it is spread wider. The
+# transformed-row store packed its cells into the channels between its macros at 0.60, and
+# global routing ended with overflow there.
 ifeq ($(GFBC_UNIT),gfbc_nearest_centroid)
 export PLACE_DENSITY = 0.45
+else ifeq ($(GFBC_UNIT),gfbc_reproject_transform_store)
+export PLACE_DENSITY = 0.30
 else
 export PLACE_DENSITY = 0.60
 endif
 export MACRO_PLACE_HALO = 40 40
+# The SRAM macros block Metal1 to Metal4, and their power straps on Metal5 leave no track
+# across them, so up to Metal5 no signal crosses a macro. With cells placed between stacked
+# macros the global router found no path (the decoder's incremental reroute after a repair
+# stopped with GRT-0183, and the ring ended congested over its macros), so the units that
+# hold macros also route on TopMetal1 and TopMetal2, between the straps of the core grid.
+GFBC_MACRO_UNITS := gfbc_assembler gfbc_decoder gfbc_reproject_ring gfbc_reproject_mesh \
+                    gfbc_reproject_transform_store
+ifneq ($(filter $(GFBC_MACRO_UNITS),$(GFBC_UNIT)),)
+export MAX_ROUTING_LAYER = TopMetal2
+endif
 export PDN_TCL = $(GFBC_SYN_DIR)/pdn.tcl
 
 # timing repair
