@@ -4,11 +4,13 @@ Synthesis and timing
 The default build of ``gfbc_top`` is synthesized with the stock
 OpenROAD-flow-scripts flow for IHP SG13G2 from ``syn/config.mk`` and timed
 with OpenSTA at the slow corner (1.08 V, 125 C) against ``syn/constraints.sdc``
-at 12.5 ns (80 MHz). ``make synth BUILD=<folder>`` runs both steps in
-``<folder>/synth`` and writes the timing report to ``<folder>/synth/sta.log``.
+at 12.5 ns (80 MHz). ``make synth BUILD=<folder>`` runs both steps for the
+codec and for the reprojection engine side by side, in ``<folder>/synth`` and
+``<folder>/synth-gfbc_reproject``, and writes each timing report to
+``sta.log`` in its folder. ``SYN_TOP`` picks one of the two.
 ``make place`` takes that netlist through floorplan, macro placement, global
 placement and the resizer's ``repair_design`` and times the placed design with
-``syn/place.tcl``. ``make pnr`` places and routes the units one at a time.
+``syn/place.tcl``. ``make pnr`` places and routes the units of both blocks one at a time.
 ``make gls`` runs the synthesized netlist in Icarus (see ``dv/gls``).
 
 Flow settings
@@ -120,6 +122,12 @@ shared with simulations and two unit runs. The unplaced timing of
 ``syn/sta.tcl`` (worst setup slack -1.759 ns with the ``Zero`` wire load) is
 set by unbuffered high-fanout nets and is not a figure of merit.
 
+After release 1.1 the logic of ``gfbc_predict`` and ``gfbc_palette`` moved into
+``gfbc_predict_result`` and ``gfbc_palette_beats`` so that it is laid out.
+``make synth`` on that RTL gives 714,326 cells, 49,526 flip-flops and
+8.75 mm2, with the same worst unplaced setup slack of -1.759 ns. ``make place``
+and ``make gls`` were not run again after that change.
+
 Two placements were measured since release 1.0. The first, after the
 predictive chain was rebuilt one DPCM step a clock, left that chain with no
 failing endpoint and missed by -1.087 ns on 35 endpoints in the decoder row
@@ -154,8 +162,7 @@ after reset. It took 42 s to compile and 81 s to run.
 Reprojection engine
 ~~~~~~~~~~~~~~~~~~~
 
-``make synth SYN_TOP=gfbc_reproject`` synthesizes the default build of the
-reprojection engine (four pixels a clock, 1920x1200, ring of 32 lines) from
+``make synth`` also synthesizes the default build of the reprojection engine (four pixels a clock, 1920x1200, ring of 32 lines) from
 ``rtl/reproject/reproject_syn.f`` with its own macros and times it with the
 same constraints.
 
@@ -166,10 +173,10 @@ same constraints.
      - current RTL
      - first synthesis
    * - cell instances
-     - 516,276
+     - 516,671
      - 528,277
    * - flip-flops
-     - 42,516
+     - 42,513
      - 46,540
    * - SRAM macros
      - 40 (24 1024x64 for the ring, 7 1024x32 for the vertex table, 9
@@ -179,14 +186,15 @@ same constraints.
      - 14.13 mm2, 7.77 mm2 of it in macros
      - 14.47 mm2
    * - worst setup slack as synthesized, ``Zero`` wire load
-     - -10.171 ns, set by unbuffered high-fanout nets (the worst is the
-       control unit's reset stage output, 743 loads)
+     - -10.375 ns, set by unbuffered high-fanout nets (the worst is the
+       control unit's reset stage output, 744 loads)
      - -19.883 ns
    * - ``rst_ni`` to the vertex table macros, ``Zero`` wire load
-     - +5.776 ns at the maximum delay, +0.354 ns at the minimum
+     - +5.971 ns at the maximum delay, +0.498 ns at the minimum
      -
 
-Both columns come from ``make synth SYN_TOP=gfbc_reproject``. The vertex
+Both columns come from ``make synth``, the current one on the RTL in which
+the transform, coordinate and filter units are split into sub-modules. The vertex
 table keeps its contents through reset, so a write in the clock in which
 ``rst_ni`` falls is stopped by ``rst_ni`` itself as data, never by a flop
 cleared through its clear arc. The target reports the paths from ``rst_ni``
@@ -217,7 +225,8 @@ loads after flattening, reset stages and SRAM buses aside, except
 
 ``make synth SYN_TOP=gfbc_reproject SYNTH_HIERARCHICAL=1 BUILD=<folder>``
 keeps the units apart and gives the figures below, in a build folder of its
-own so that the flat netlist is kept. Kept apart, the units are not optimized
+own so that the flat netlist is kept. They were taken before the transform,
+coordinate and filter units were split into sub-modules, and not again after. Kept apart, the units are not optimized
 across their ports, so the sum differs from the flat netlist above.
 
 .. list-table:: Reprojection engine units, hierarchical synthesis
@@ -268,21 +277,26 @@ across their ports, so the sum differs from the flat netlist above.
      - 42,959
      - 40
 
-``make gls SYN_TOP=gfbc_reproject`` passes on the netlist of the current
-RTL: 29 output lines (9,112 pixels) bit-exact through a pose COMMIT and a
+``make gls SYN_TOP=gfbc_reproject`` passes on the netlist of the RTL before
+the split: 29 output lines (9,112 pixels) bit-exact through a pose COMMIT and a
 reset in mid-frame, 120 APB transfers, ``irq_o`` in every clock, and the
 control outputs known in every clock from the fall of reset. It took 54 s to
-compile and 1,176 s to run on the shared machine. Placement and routing of
-the engine have not been run.
+compile and 1,176 s to run on the shared machine. It was not run again on
+the current netlist. The engine has not been placed whole, and its units are
+laid out one at a time by ``make pnr`` (below).
 
 Units
 -----
 
-The full design is far past the 40,000 cells at which the flow routes it
-whole, so ``make pnr`` runs ``syn/pnr.sh``, which builds each unit alone from
-the same config and SDC. ``GFBC_UNIT`` names the module and ``GFBC_PARAMS``
-sets its parameters, which reach the flow as ``VERILOG_TOP_PARAMS``. The
-script prints one line per unit and fails the unit on any of these:
+Both blocks are far past the 40,000 cells at which the flow routes a block
+whole, so ``make pnr`` runs ``syn/pnr.sh``, which builds each unit of both
+blocks alone from the same config and SDC. ``GFBC_UNIT`` names the module and
+``GFBC_PARAMS`` sets its parameters, which reach the flow as
+``VERILOG_TOP_PARAMS``. A unit that is over the limit is laid out through its
+sub-modules and then holds only its reset stage, sub-module instances and
+wires, so every logic cell of both blocks is in a module that has a run. The
+script synthesizes each unit first and stops it there when it has too many
+cells. It prints one line per unit and fails the unit on any of these:
 
 - 40,000 cells or more after synthesis;
 - a net left unrouted, or a violation left by the detailed router;
@@ -295,12 +309,34 @@ first, and share the cores, because three runs of 30,000 cells fill the
 memory of a 24 GB machine.
 
 Every unit is placed at 40 % core utilization and a placement density of
-0.60, with two exceptions in ``syn/config.mk``. ``gfbc_block_relay`` at its
-one-bit default has 5 cells, and a core sized from the utilization is too
-narrow for the power straps, so it gets a fixed core of 120 um. The
-nearest-centroid search is placed at 30 % and 0.45, because its distance and
-compare logic left thousands of detailed routing violations on Metal2 at
-the default, with global routing using less than a fifth of each layer.
+0.60, with these exceptions in ``syn/config.mk``:
+
+- ``gfbc_block_relay`` at its one-bit default and
+  ``gfbc_reproject_fetch_merge`` have 5 and 18 cells, and a core sized from
+  the utilization is too narrow for the power straps, so they get a fixed
+  core of 120 um;
+- ``gfbc_palette_beats`` has 9,362 ports, more than the pin slots on the
+  edge of a core sized from its cells, so its die is 2,400 um wide;
+- the nearest-centroid search is placed at 30 % and 0.45, because its
+  distance and compare logic left thousands of detailed routing violations on
+  Metal2 at the default, with global routing using less than a fifth of each
+  layer;
+- ``gfbc_reproject_transform_store`` holds nine macros and under 2,000
+  cells, and the macro placer found no tiling of the macros and their halos at
+  40 %, so it is placed at 15 %, and at a density of 0.30 because its cells
+  filled the channels between the macros at 0.60 and global routing ended with
+  overflow there.
+
+The SRAM macros block Metal1 to Metal4, and their power straps on Metal5 leave
+no track across them. With cells placed between stacked macros, the global
+router found no path across a macro up to Metal5: the decoder stopped in the
+incremental reroute after the repair of global routing (GRT-0183, heap
+underflow in 3D maze routing) in three runs, and the line ring ended with
+overflow over its macros. The five units that hold macros (``gfbc_assembler``,
+``gfbc_decoder``, ``gfbc_reproject_ring``, ``gfbc_reproject_mesh`` and
+``gfbc_reproject_transform_store``) therefore also route on TopMetal1 and
+TopMetal2, between the straps of the core grid. The other units route on
+Metal2 to Metal5.
 
 .. list-table:: Modules and the runs that cover them
    :header-rows: 1
@@ -311,7 +347,9 @@ the default, with global routing using less than a fifth of each layer.
      - whole, at its default one-bit data and two copies, because a type
        parameter cannot be set from the flow
    * - ``gfbc_packer``, ``gfbc_control``, ``gfbc_palette_init``,
-       ``gfbc_centroid_divider``
+       ``gfbc_centroid_divider``, ``gfbc_cluster_update``,
+       ``gfbc_palette_result``, ``gfbc_palette_beats``,
+       ``gfbc_predict_result``
      - whole
    * - ``gfbc_assembler``, ``gfbc_ram_sp``
      - whole
@@ -321,19 +359,48 @@ the default, with global routing using less than a fifth of each layer.
      - whole
    * - ``gfbc_predict_channel``
      - whole, one channel of the DPCM chain with its error sum
-   * - ``gfbc_cluster_update``, ``gfbc_palette_result``
-     - whole, the update of the Lloyd stage and the error sum and reorder
-       of the final stage
    * - ``gfbc_nearest_centroid``
      - ``Points 2 PointGroups 1``, one group of the Lloyd stage at 12-bit
        coordinates, and ``CoordWidth 8 Points 2 PointGroups 1``, one group
        of the final assignment; a group keeps the depth of every path
+   * - ``gfbc_reproject_control``, ``gfbc_reproject_timing``,
+       ``gfbc_reproject_mesh``, ``gfbc_reproject_reciprocal``,
+       ``gfbc_reproject_ports``, ``gfbc_reproject_fetch_merge``
+     - whole
+   * - ``gfbc_reproject_ring`` with its FIFO and RAMs
+     - whole
+   * - ``gfbc_reproject_fetch_channel``, ``gfbc_reproject_fetch_window``,
+       ``gfbc_reproject_fetch_bank``
+     - whole, one channel of the fetch
+   * - ``gfbc_reproject_transform_sequence``,
+       ``gfbc_reproject_transform_quotient``,
+       ``gfbc_reproject_transform_store``
+     - whole
+   * - ``gfbc_reproject_transform_row``
+     - whole, at its default, the third row, which holds the lead bit copies
+       besides the logic of the other two
+   * - ``gfbc_reproject_coord_line``, ``gfbc_reproject_coord_column``,
+       ``gfbc_reproject_coord_classify``
+     - whole
+   * - ``gfbc_reproject_coord_lane``
+     - whole, at lane 0; the lanes differ only in the constant of their
+       offset
+   * - ``gfbc_reproject_filter_lane``
+     - whole, one lane of one channel
+   * - ``gfbc_top``, ``gfbc_palette``, ``gfbc_predict``,
+       ``gfbc_lloyd_stage``, ``gfbc_palette_final``, ``gfbc_reproject``,
+       ``gfbc_reproject_transform``, ``gfbc_reproject_coord``,
+       ``gfbc_reproject_fetch``, ``gfbc_reproject_filter``
+     - none, they hold only reset stages, sub-module instances and wires
 
-``gfbc_lloyd_stage`` and ``gfbc_palette_final`` hold no logic of their own.
-They connect the search, the update and the divider, and the result and the
-search. ``gfbc_predict`` holds the three channels and the adder of their
-errors, and ``gfbc_palette`` and ``gfbc_top`` the glue between the units.
-These paths have no unit run and are timed by ``make place`` only.
+A path that crosses from one module to another is timed in two halves, each
+against the port budget of its run, and no run times it whole. The
+sub-modules that the engine's transform, coordinate and filter units were
+split into pass only flop outputs to each other. The engine's interrupt is an
+OR in the control unit and an AND in ``gfbc_reproject_ports``. The paths
+between the other modules were not surveyed for this. Across the codec they
+are timed by ``make place``, and across the engine they are not timed after
+placement.
 
 Hold repair
 ~~~~~~~~~~~
@@ -359,107 +426,194 @@ setup slack at the slow corner.
 Results
 ~~~~~~~
 
-The runs below were taken on the RTL of this release, up to three at a time
-on a machine shared with simulations, each on two cores. The runs of the
-8-bit nearest-centroid group and ``gfbc_palette_init`` were taken before,
-on the same RTL of those modules. The table gives every run of the list and
-what became of it.
+The engine's runs and the codec's new modules were taken in this release on
+the current RTL and config, up to ten at a time on an 8-core machine shared
+with simulations, each on two cores. The other codec runs were taken at
+release 1.1 on the same RTL of those modules and were not run again. Runs
+still in detailed routing when the runs of this session were stopped are
+given as not finished, with the violations of their last pass.
 
 .. list-table:: Unit runs at 12.5 ns (make pnr)
    :header-rows: 1
 
    * - unit
      - cells
-     - routed, DRC
      - setup slow, fast (ns)
      - hold slow, fast (ns)
      - verdict
+   * - ``gfbc_reproject_fetch_channel``
+     - 29,264
+     - -
+     - -
+     - not finished: 50,600 detailed routing violations after the first pass
    * - ``gfbc_nearest_centroid`` (``Points 2 PointGroups 1``)
      - 22,599
-     - yes, 0
      - 4.477, 7.468
      - 0.828, 0.116
-     - pass at 30 % and 0.45 (15,366 detailed routing violations after the first iteration, none after the sixth; stopped in detailed routing at 40 % and 0.60 in the run before)
+     - pass (release 1.1)
    * - ``gfbc_predict_channel``
      - 18,231
-     - yes, 0
      - 3.818, 7.730
      - 0.983, 0.292
-     - pass (102 min, 13,505 detailed routing violations after the first iteration, none after the eighth)
+     - pass (release 1.1)
+   * - ``gfbc_reproject_ring``
+     - 15,116
+     - -
+     - -
+     - fail: global routing overflow over the macros, 4,609 up to Metal5 and
+       156 up to TopMetal2; a run up to TopMetal1 did not finish
+   * - ``gfbc_reproject_reciprocal``
+     - 13,373
+     - 4.727, 7.175
+     - 0.883, 0.206
+     - pass (150 min)
    * - ``gfbc_nearest_centroid`` (``CoordWidth 8 Points 2 PointGroups 1``)
      - 10,625
-     - yes, 0
      - 4.592, 7.418
      - 0.920, 0.191
-     - pass (151 min, run before)
+     - pass (release 1.1)
+   * - ``gfbc_palette_beats``
+     - 10,269
+     - -
+     - -
+     - fail: 9,362 ports, more than the pin slots of a core sized from its
+       cells; with a 2,400 um die, global routing stopped with GRT-0232
+       (congestion too high)
    * - ``gfbc_centroid_divider``
      - 9,773
-     - yes, 0
      - 1.186, 5.593
      - 0.835, 0.248
-     - pass (86 min)
+     - pass (release 1.1)
    * - ``gfbc_palette_init``
      - 9,582
-     - yes, 0
      - 2.150, 5.953
      - 0.796, 0.204
-     - pass (180 min, run before)
+     - pass (release 1.1)
    * - ``gfbc_decoder``
      - 9,249
      - -
      - -
-     - -
-     - not finished: twice stopped by the global router (GRT-0183, heap underflow in 3D maze routing) in the repair after global routing; a third run with that repair skipped stopped in the hold repair of ``syn/grt_repair.tcl`` (EST-0104, inconsistent parasitics state), and the setting was taken back
+     - not finished: up to Metal5 stopped three times in the global router
+       (GRT-0183); up to TopMetal1 and up to TopMetal2 it passed global
+       routing and was in detailed routing with 18 and 4,233 violations
    * - ``gfbc_arbiter``
      - 9,078
-     - yes, 0
      - 2.285, 3.734
      - 0.849, 0.276
-     - pass (67 min)
+     - pass (release 1.1)
    * - ``gfbc_cluster_update``
      - 8,704
-     - yes, 0
      - 1.923, 5.954
      - 0.889, 0.239
-     - pass (81 min)
+     - pass (release 1.1)
+   * - ``gfbc_reproject_filter_lane``
+     - 7,002
+     - -
+     - -
+     - not finished: 4,721 detailed routing violations in its last pass
+   * - ``gfbc_reproject_coord_classify``
+     - 6,797
+     - 3.130, 6.404
+     - 0.640, 0.359
+     - pass (217 min)
+   * - ``gfbc_reproject_timing``
+     - 6,468
+     - 0.945, 3.205
+     - 0.808, 0.218
+     - pass (80 min)
+   * - ``gfbc_reproject_coord_column``
+     - 6,437
+     - 3.772, 6.618
+     - 0.649, 0.320
+     - pass (69 min)
+   * - ``gfbc_reproject_transform_quotient``
+     - 6,387
+     - 3.421, 6.539
+     - 0.732, 0.328
+     - pass (65 min)
+   * - ``gfbc_reproject_transform_row``
+     - 6,323
+     - 4.323, 6.899
+     - 0.831, 0.275
+     - pass (67 min)
    * - ``gfbc_assembler``
      - 6,261
-     - yes, 0
-     - 2.715, 6.289
-     - 0.573, 0.121
-     - pass (46 min)
+     - -
+     - -
+     - not finished up to TopMetal2: 1,530 violations in its last pass (passed
+       at release 1.1 up to Metal5 with 2.715, 6.289 and 0.573, 0.121)
+   * - ``gfbc_reproject_control``
+     - 2,955
+     - 2.190, 3.699
+     - 0.683, 0.272
+     - pass (61 min)
    * - ``gfbc_palette_result``
      - 2,979
-     - yes, 0
      - 1.532, 3.443
      - 0.619, 0.345
-     - pass (30 min)
+     - pass (release 1.1)
+   * - ``gfbc_reproject_coord_lane``
+     - 2,488
+     - 5.381, 7.252
+     - 0.636, 0.350
+     - pass (26 min)
    * - ``gfbc_control``
      - 1,837
-     - yes, 0
      - 2.132, 5.936
      - 0.596, 0.311
-     - pass (28 min)
+     - pass (release 1.1)
+   * - ``gfbc_reproject_transform_store``
+     - 1,712
+     - -
+     - -
+     - fail at 0.60: global routing overflow of 6 in the channels between the
+       macros; not finished at 0.30, 1,768 violations in its last pass
+   * - ``gfbc_reproject_transform_sequence``
+     - 1,656
+     - 4.396, 6.879
+     - 0.737, 0.355
+     - pass (36 min)
+   * - ``gfbc_reproject_mesh``
+     - 1,109
+     - 2.818, 6.251
+     - 0.328, 0.239
+     - pass (78 min)
+   * - ``gfbc_reproject_coord_line``
+     - 1,091
+     - 3.122, 6.305
+     - 0.696, 0.336
+     - pass (30 min)
    * - ``gfbc_packer``
      - 662
-     - yes, 0
      - 5.965, 7.468
      - 0.551, 0.366
-     - pass (17 min)
+     - pass (release 1.1)
+   * - ``gfbc_predict_result``
+     - 506
+     - 4.357, 6.837
+     - 0.480, 0.384
+     - pass (38 min)
+   * - ``gfbc_reproject_ports``
+     - 326
+     - 5.764, 7.432
+     - 0.578, 0.448
+     - pass (26 min)
+   * - ``gfbc_reproject_fetch_merge``
+     - 18
+     - 3.075, 4.048
+     - 0.840, 0.424
+     - pass (4 min)
    * - ``gfbc_block_relay``
      - 5
-     - yes, 0
      - 6.078, 7.514
      - 0.895, 0.500
-     - pass (2 min, fixed core)
+     - pass (release 1.1)
 
-Twelve of the thirteen runs pass. The two largest units, the 12-bit
-nearest-centroid group and one channel of the DPCM chain, are dense adder and
-compare logic. Both start detailed routing with thousands of violations,
-nearly all spacing and shorts on Metal2, while global routing uses less than
-a fifth of every layer and reports no overflow, and both converge to none
-after five to eight iterations. The earlier run of the 12-bit group at 40 %
-and 0.60 was stopped before it converged. The decoder run stops in the global router's own
-repair, a tool fault. The glue
-of ``gfbc_top``, ``gfbc_palette`` and ``gfbc_predict`` and the paths between
-the sub-modules of the Lloyd and final stages have no unit run.
+Every run that passes has every net routed and no violation left by the
+detailed router. 25 of the 32 runs pass, and ``make pnr`` fails on the other
+seven. It was not run end to end in one go: each run was started by
+``syn/pnr.sh`` with the unit named, from the same config and SDC. The ring
+and the palette's beat line end global routing with overflow, and the fetch
+channel starts detailed routing with more than three times the violations of
+any unit that converged. A lower utilization for the ring, the beat line and
+the fetch channel was not tried.

@@ -97,10 +97,10 @@ the parts, where a target that fails without a tally counts as one failure.
 | `make coverage` | line, branch and cover-point coverage of the top-level cases, reported for each block on its own lines |
 | `make selftest` | the model's self-test alone |
 | `make quality` | mean PSNR and palette error over the generated image set |
-| `make synth` | Yosys synthesis of the default build onto IHP SG13G2 and unplaced timing at the slow corner, `SYN_TOP=gfbc_reproject` for the reprojection engine, `SYNTH_HIERARCHICAL=1` to keep the units apart (not run in CI) |
+| `make synth` | Yosys synthesis of the default builds of the codec and the reprojection engine onto IHP SG13G2, side by side, and unplaced timing at the slow corner; `SYN_TOP=gfbc_top` or `SYN_TOP=gfbc_reproject` for one of them, `SYNTH_HIERARCHICAL=1` to keep the units apart (not run in CI) |
 | `make place` | placement of the `make synth` netlist and its timing at the slow corner (not run in CI) |
 | `make gls` | the `make synth` netlist in Icarus from an unknown state, through two small frames with ready low one clock in eight and a reset in traffic; `SYN_TOP=gfbc_reproject` runs the engine's netlist through two frames with a vertex table, a pose COMMIT and a reset in mid-frame (not run in CI) |
-| `make pnr` | each unit placed and routed alone, checked at the slow and fast corners (not run in CI) |
+| `make pnr` | each unit of both blocks placed and routed alone, checked at the slow and fast corners (not run in CI) |
 
 The top-level cases run once for both `test` and `coverage`. Their
 testbenches are built with Verilator's line, branch and cover-point counters,
@@ -125,7 +125,10 @@ handover and release conditions a clock ahead, keeps `mem_rsp_i.ready` to a
 select in the arbiter, and shares one set of case runs between test and
 coverage in CI. The table puts each of the requirements' targets beside the
 figure measured on this release and the make target that measured it, and
-the CI row gives the current commit. Four targets are missed, the 8-bit
+the CI row gives the current commit. The synthesis and routed unit rows give
+the current RTL, in which the logic of `gfbc_predict` and `gfbc_palette` sits
+in sub-modules, and the placement and gate-level rows were not run again on
+it. Four targets are missed, the 8-bit
 palette figure, 80 MHz after placement, the routed unit list and the CI time,
 and each is listed under known issues.
 
@@ -148,10 +151,10 @@ and each is listed under known issues.
 | setup slack at 80 MHz after placement, slow corner | 0 or more | -1.641 ns on 9 endpoints, -4.787 ns total (missed) | `make place` |
 | recovery and removal slack after placement | 0 or more | recovery +5.177 ns; no removal check fails | `make place` |
 | reset assertion to `mem_req_o` and the other port outputs, maximum and minimum delay | met | met at every output, worst +1.298 ns at the maximum delay (`irq_o`) and +2.243 ns at the minimum (`out_de_o`), +2.337 ns and +2.438 ns to `mem_req_o` | `make place` |
-| full design synthesized and timed | done | 719,095 cells (49,526 flip-flops, 6 SRAM macros), 8.80 mm2 | `make synth` |
-| every logic path in a unit routed at 12.5 ns, no DRC, no negative setup or hold slack at both corners | every module | 12 of 13 runs pass; the decoder run is stopped by global router faults (missed) | `make pnr` |
-| synthesized netlist from an unknown state, one top-level case, control outputs known after reset | pass | passes `gls_reset_ready`: 10 writes, 20 reads and 56 scan beats bit-exact over two frames, control outputs known for 896 clocks after reset | `make gls` |
-| `.ci/run` on a clean clone with an empty HOME | at most 20 minutes on 8 cores, within 120 on 2 | passes on a clean clone with an empty HOME, 786 checks, in 1,900 s (31.7 minutes) on 8 cores with nothing else running, 231 minutes of CPU (missed); on the same machine the release 1.1 commit took 1,756 s; 5,596 s (93 minutes) with `taskset -c 0,1` and two jobs | `.ci/run` |
+| full design synthesized and timed | done | 714,326 cells (49,526 flip-flops, 6 SRAM macros), 8.75 mm2 on the current RTL (719,095 cells at the release) | `make synth` |
+| every logic path in a unit routed at 12.5 ns, no DRC, no negative setup or hold slack at both corners | every module | 25 of the 32 runs of both blocks pass; the decoder, the assembler, the palette beat line and four engine units fail or did not finish (missed) | `make pnr` |
+| synthesized netlist from an unknown state, one top-level case, control outputs known after reset | pass | passes `gls_reset_ready`: 10 writes, 20 reads and 56 scan beats bit-exact over two frames, control outputs known for 896 clocks after reset, on the release netlist (not run again after the glue of the palette and predictive mode moved into sub-modules) | `make gls` |
+| `.ci/run` on a clean clone with an empty HOME | at most 20 minutes on 8 cores, within 120 on 2 | passes on a clean clone with an empty HOME, 786 checks, in 1,900 s (31.7 minutes) on 8 cores with nothing else running, 231 minutes of CPU (missed); on the same machine the release 1.1 commit took 1,756 s; 5,596 s (93 minutes) with `taskset -c 0,1` and two jobs, all on the commit before the units were split; on the current RTL it passes with 786 checks in 4,642 s on 8 cores shared with up to ten layout runs, not timed alone | `.ci/run` |
 
 The 2080x1235 timing at four pixels per clock takes 8.03 ms per frame on the
 80 MHz clock (124.6 Hz), so the scanout case is slightly harder than 120 Hz.
@@ -163,8 +166,8 @@ The 2080x1235 timing at four pixels per clock takes 8.03 ms per frame on the
 | item | reason |
 |---|---|
 | Timing at 80 MHz after placement | The default build misses 80 MHz after placement by 1.641 ns on 9 endpoints, -4.787 ns in total. 4 are the top bits of the half-block error in `gfbc_palette_result` behind `second_pair_q` of the final nearest-centroid search, 24 logic cells and 3 buffers across the two sub-modules of the final stage, which need a second clock for the error sum. 5 are `block_o` of the assembler behind a line buffer macro read (6.50 ns access) and 9 wire buffers, which need the macro output registered beside the macro. This is the second placement measured since release 1.0 (-1.087 ns on 35 endpoints of the decoder and arbiter, fixed in this release) and the fourth in all. `make place` runs no timing repair and no timing-driven placement. |
-| Layout not complete | `make pnr` passes 12 of the 13 runs of its list with no DRC and no negative setup or hold slack at either corner. The decoder run is stopped in the global router's repair by a tool fault (GRT-0183, heap underflow in 3D maze routing) in two runs, and a run with that repair skipped stopped in the hold repair after global routing (EST-0104). `doc/synthesis.rst` gives each run. |
-| Paths between units | A unit run times the paths inside its module and treats its ports against the port budgets. The adder of the three channel errors in `gfbc_predict`, the glue of `gfbc_palette` and `gfbc_top`, and the paths between the sub-modules of the Lloyd and final stages are timed by `make place` only, with no routed run, and one of them fails there (above). |
+| Layout not complete | `make pnr` lays out every module with logic in both blocks, 32 runs, and fails. 25 pass with no DRC and no negative setup or hold slack at either corner. Up to Metal5 the decoder stopped three times in the global router (GRT-0183, heap underflow in 3D maze routing, on a net that had to cross a macro). Routed up to TopMetal1 and TopMetal2 it passes global routing, and both runs were still in detailed routing (18 and 4,233 violations) when the session's runs were stopped, as was the assembler up to TopMetal2 (1,530). The palette's beat line has 9,362 ports and ends global routing congested (GRT-0232) on a 2,400 um die. `doc/synthesis.rst` gives each run and which ones were taken at release 1.1. |
+| Paths between units | A unit run times the paths inside its module and treats its ports against the port budgets, so a path from one module to another is timed in two halves and never whole by a routed run. Across the codec these paths are timed by `make place`, and one of them fails there (above). Across the engine they are not timed after placement, and the interrupt has logic on both sides of the boundary between the control unit and `gfbc_reproject_ports`. |
 | 8-bit palette error | The rounded 8-bit palette that the decoder shows is within 10 % of kmeans2 on 91.84 % of palette blocks, under the 95 % target. The last 8.4 centroids of the Lloyd stages meet it at 99.91 %. |
 | Low-PSNR blocks | The fine noise texture is at 27.8 dB and antialiased text on a flat background at 35.3 to 35.5 dB, and 31,949 blocks of the set are under 30 dB. Every antialiased text block is written in palette mode. `make quality` prints the list. |
 | Waived planted fault | Row m12 is equivalent in the integrated design by argument, not proved with eqy. `make mutants`, which also runs waived rows, ends with that one failure. |
@@ -173,7 +176,7 @@ The 2080x1235 timing at four pixels per clock takes 8.03 ms per frame on the
 | Row cache proof scope | The `decoder_cache` proof takes the decoder's handover and release decisions as given, so faults in them (a complete row counted incomplete, a bank released one line or one clock early) pass it. Applied to copies, the decoder testbench and the cases `odd_height`, `one_color` and `one_beat_lines` catch all three. |
 | Reset stage in the unit testbenches | A reset stage that powers up at 0 in simulation clears its unit only at the first clock edge, because the simulator sees no falling edge, where silicon clears on the level. The top-level testbench holds every stage output high for the first half nanosecond so that the fall clears the unit. The unit testbenches do not, and start their checks after that edge. |
 | Conditions no case shows | The frame counters are shown past 16 bits but not wrapping at 32 bits, which takes 2^32 frames. A scan VSYNC in the middle of a row fetch with reads of the old row still to come, and read data in the clock of an underrun handover, are not aimed at by any case. `doc/test_plan.rst` lists them under Gaps. |
-| CI time | `.ci/run` takes 1,900 s on 8 cores, over the 20-minute target. The release 1.1 commit takes 1,756 s on the same machine on the same day, against 729 s at its release, so most of the miss is not from the 29 checks added since, which add 144 s. On 2 cores (`taskset -c 0,1`, two jobs) it passes in 5,596 s (93 minutes), inside the 120-minute limit with 27 minutes to spare. |
+| CI time | `.ci/run` took 1,900 s on 8 cores on the commit before the units were split, over the 20-minute target, and was not timed alone on the current RTL. The release 1.1 commit takes 1,756 s on the same machine on the same day, against 729 s at its release, so most of the miss is not from the 29 checks added since, which add 144 s. On 2 cores (`taskset -c 0,1`, two jobs) it passes in 5,596 s (93 minutes), inside the 120-minute limit with 27 minutes to spare. |
 
 ## Reprojection engine
 
@@ -233,9 +236,9 @@ is `sw/gfbc_reproject_regs.h`. `gfbc_reproject` has one value parameter,
 ### Reprojection engine figures
 
 The block is built and tested at the top level on every unit, with formal
-proofs, coverage, planted faults and a gate-level run. Its placement and
-routed unit runs are not done yet (see below). Each figure names the make
-target that measured it.
+proofs, coverage, planted faults and a gate-level run. Its units are laid
+out one at a time, and 13 of their 17 runs pass (see below). Each figure
+names the make target that measured it.
 
 | target | required | measured | make target |
 |---|---|---|---|
@@ -250,14 +253,15 @@ target that measured it.
 | formal proofs, and the same properties as SVA in Verilator | all pass | 6 of 6 unbounded (abc pdr) with every cover reached, 16 of 16 SVA seeds; ring ownership not proved (see below) | `make formal` |
 | RTL line and branch coverage, test plan cover points | 90 %, all | 99.2 % of lines, 98.1 % of branches, 62 of 62 cover points | `make coverage` |
 | planted faults | 30, at most 2 waived | 29 killed and run in CI, 1 waived with an eqy proof (r03) | `make mutants-ci` |
-| synthesized netlist from an unknown state, control outputs known after reset | pass | passes `gls_commit_reset`: 29 output lines bit-exact with a vertex table, a pose COMMIT and a reset in mid-frame, control outputs known in every clock from the fall of reset | `make gls SYN_TOP=gfbc_reproject` |
-| default build synthesized, cells and flip-flops of every unit | done | 516,276 cells, 42,516 flip-flops, 40 SRAM macros, 14.13 mm2 (528,277 cells and 46,540 flip-flops at the first synthesis); every unit in `doc/synthesis.rst` | `make synth SYN_TOP=gfbc_reproject` |
+| synthesized netlist from an unknown state, control outputs known after reset | pass | passes `gls_commit_reset`: 29 output lines bit-exact with a vertex table, a pose COMMIT and a reset in mid-frame, control outputs known in every clock from the fall of reset, on the netlist before the transform, coordinate and filter units were split (not run again) | `make gls SYN_TOP=gfbc_reproject` |
+| every logic path in a unit routed at 12.5 ns, no DRC, no negative setup or hold slack at both corners | every module | 13 of 17 runs pass; the ring, the transformed-row store, the fetch channel and the filter lane fail or did not finish (missed) | `make pnr` |
+| default build synthesized, cells and flip-flops of every unit | done | 516,671 cells, 42,513 flip-flops, 40 SRAM macros, 14.13 mm2 (528,277 cells and 46,540 flip-flops at the first synthesis); every unit in `doc/synthesis.rst` | `make synth` |
 
 ### Reprojection engine known issues
 
 | item | reason |
 |---|---|
-| Placement and routed units | The engine has not been placed, and no unit of it has been routed. |
+| Placement and routed units | The engine has not been placed whole. Of its 17 unit runs, 13 pass. The line ring ends global routing with overflow over its 24 macros (4,609 up to Metal5, 156 up to TopMetal2), the transformed-row store with overflow of 6 at a density of 0.60, the fetch channel had 50,600 detailed routing violations after its first pass, and the filter lane (4,721) and the store at 0.30 (1,768) were still in detailed routing when the runs were stopped. |
 | Frame start load | `frame_start` of the timing unit drives 255 loads in the control unit. Copies need a wider port on the control unit, whose formal harnesses connect that port. Every other flop of the engine drives at most 64 loads, reset stages and SRAM buses aside (Yosys, flattened). |
 | Ring ownership proof | No SymbiYosys proof covers ring ownership or the schedule (read deadlines, read after write), because they hold only through the timing unit's replay and the bank budget of the geometry limits, and the shortest trace to a drawn line is over 500 clocks. The ring's ownership assertions check them in every case. The slot proof assumes that each slot update takes the word its own read returned, which `tb_formal_rp` and the cases check every clock. |
 | LATE outside the limits | The model does not predict LATE, so a frame with a line past the geometry limits is checked for its timing, RANGE, WINDOW and counters but not for its pixels. |
